@@ -1,0 +1,32 @@
+// Single-port RAM wrapper: one read or one write a cycle, read data a cycle later.
+module gtm_ram_sp #(
+  parameter int DEPTH = 256,
+  parameter int WIDTH = 64,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [WIDTH-1:0]  i_wdata,
+  output logic [WIDTH-1:0]  o_rdata
+);
+
+  // BEHAVIOURAL MODEL
+  // Contents are not reset. o_rdata holds the last read word until the next read.
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      if (i_we) begin
+        mem[i_addr] <= i_wdata;
+      end else begin
+        rdata_r <= mem[i_addr];
+      end
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+endmodule
