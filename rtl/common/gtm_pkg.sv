@@ -58,7 +58,7 @@ package gtm_pkg;
   localparam int FLUSH_W = 16;
 
   // APB
-  localparam int APB_ADDR_W = 12;
+  localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
 
   typedef enum logic [1:0] {
