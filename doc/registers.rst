@@ -1,0 +1,790 @@
+Register map
+------------
+
+The registers sit on a 32-bit APB4 slave with a 16-bit byte address. Every
+register is one aligned 32-bit word. Bits not listed in a table read as zero
+and ignore writes. Configuration registers drive the units directly, status
+registers show the units' state live, and counters are 64 bits wide and take
+two words.
+
+APB timing
+----------
+
+Every transfer has exactly one wait state: ``PREADY`` is low in the first
+cycle of the access phase and high in the second, and ``PRDATA`` and
+``PSLVERR`` come from flops. A write takes effect at the end of the first
+access cycle, so the new value drives the units from the cycle in which
+``PREADY`` is high. ``PSTRB`` is honoured per byte lane on every writable
+register, and a write with a checked field is judged on the merged word (old
+bytes where the strobe is low). ``PPROT`` is not used.
+
+While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
+access whose setup phase falls in the first cycle after reset is handled
+normally.
+
+``PSLVERR`` is returned, and a write is then ignored completely, in these
+cases:
+
+- the address is not in the tables below (a read returns 0);
+- a write to a read-only register;
+- a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` while any class
+  is spilling (``SPILL_MODE`` not zero);
+- a write that would leave a checked field out of its range, as given in the
+  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152, an alpha
+  code above 9, ``LOCAL_RATE`` of 3, ``SEG_COUNT`` of 0 or above 1,024).
+
+The 152-cell floor of ``REFILL_CELLS`` is one maximum frame (144 cells) plus
+the 8 cells that one 256-byte block can add in the worst case. Software must
+also keep every ``REFILL_CELLS[c]`` below its ``SPILL_CELLS[c]``, which the
+block does not check because the two are written separately.
+
+Address blocks
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Block
+   * - ``0x0000``
+     - Global and interrupt
+   * - ``0x0100``
+     - Local port configuration
+   * - ``0x0200``
+     - Span port configuration
+   * - ``0x0300``
+     - Local-to-span admission (``l2s``, pool A, cells)
+   * - ``0x0400``
+     - Span-to-local admission (``s2l``, deep buffer, bytes)
+   * - ``0x0500``
+     - Deep path (spill and HBM)
+   * - ``0x0600``
+     - Status
+   * - ``0x1000`` to ``0x214F``
+     - Counters
+
+Access types are RO (read only), RW (read and write), W1C (write one to
+clear) and WO (write only, reads 0). In the tables a ``c`` in an offset or a
+bit position is the class (0 to 7) and ``p`` is the received PCP (0 to 7).
+
+Global and interrupt registers
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - ``0x0000``
+     - ``ID``
+     - 31:0
+     - ``id``
+     - RO
+     - ``0x47544D01``
+   * - ``0x0004``
+     - ``LOCAL_RATE``
+     - 1:0
+     - ``local_rate``
+     - RW
+     - 2
+   * - ``0x0008``
+     - ``QUANTA_STEP``
+     - 10:0
+     - ``quanta_step``
+     - RW
+     - 500
+   * - ``0x0010``
+     - ``IRQ_STATUS``
+     - 5:0
+     - ``cause``
+     - W1C
+     - 0
+   * - ``0x0014``
+     - ``IRQ_ENABLE``
+     - 5:0
+     - ``enable``
+     - RW
+     - 0
+   * - ``0x0018``
+     - ``CNT_CLEAR``
+     - 0
+     - ``all``
+     - WO
+     - 0
+
+- ``local_rate`` is the local port rate: 0 is 25 Gb/s, 1 is 50 Gb/s and 2 is
+  100 Gb/s. The value 3 is refused.
+- ``quanta_step`` is the number of 1/1024 pause quanta that one core cycle
+  lasts at 100 Gb/s. 500 is exact for a 400 MHz clock (2.5 ns over 5.12 ns).
+- Writing 1 to ``CNT_CLEAR.all`` clears every counter, as a write to each of
+  them would.
+
+Interrupt causes
+----------------
+
+``IRQ_STATUS`` holds one sticky bit per cause. A bit is set by its event and
+cleared by writing 1 to it. ``o_irq`` is a flop, high while any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set, and it follows a change of either register
+one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set by
+   * - 0
+     - ``l2s_overrun``
+     - a lossless frame dropped by ``l2s`` admission for want of buffer
+   * - 1
+     - ``s2l_overrun``
+     - a lossless frame dropped by ``s2l`` admission for want of buffer
+   * - 2
+     - ``hbm_wr_err``
+     - a write response of ``SLVERR`` or ``DECERR``
+   * - 3
+     - ``hbm_rd_err``
+     - a read response error, or a frame delivered with the HBM error flag
+   * - 4
+     - ``seg_drop``
+     - a spilled frame dropped because no HBM segment was free
+   * - 5
+     - ``frames_lost``
+     - a frame dropped because its record header was in a bad HBM block
+
+Port configuration registers
+----------------------------
+
+The local port block starts at ``0x0100`` and the span port block at
+``0x0200``, with the same layout. ``PCP_MAP`` and ``PORT_CTRL`` act on the
+port's receive side, ``STRICT`` and ``DRR_QUANTUM`` on its transmit scheduler,
+and ``PAUSE_TIME`` and ``SRC_MAC`` on the PFC frames it sends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - ``0x0100``
+     - ``LOCAL_PCP_MAP``
+     - 4p+2:4p
+     - ``class``
+     - RW
+     - p
+   * - ``0x0104``
+     - ``LOCAL_PORT_CTRL``
+     - 2:0
+     - ``default_class``
+     - RW
+     - 0
+   * - ``0x0104``
+     - ``LOCAL_PORT_CTRL``
+     - 8
+     - ``pfc_rx_en``
+     - RW
+     - 1
+   * - ``0x0104``
+     - ``LOCAL_PORT_CTRL``
+     - 9
+     - ``pfc_tx_en``
+     - RW
+     - 1
+   * - ``0x0108``
+     - ``LOCAL_PAUSE_TIME``
+     - 15:0
+     - ``pause_time``
+     - RW
+     - ``0xFFFF``
+   * - ``0x010C``
+     - ``LOCAL_SRC_MAC_LO``
+     - 31:0
+     - ``src_mac_lo``
+     - RW
+     - ``0x00000001``
+   * - ``0x0110``
+     - ``LOCAL_SRC_MAC_HI``
+     - 15:0
+     - ``src_mac_hi``
+     - RW
+     - ``0x0200``
+   * - ``0x0114``
+     - ``LOCAL_STRICT``
+     - 7:0
+     - ``strict``
+     - RW
+     - 0
+   * - ``0x0120 + 4c``
+     - ``LOCAL_DRR_QUANTUM[c]``
+     - 15:0
+     - ``quantum``
+     - RW
+     - 9216
+   * - ``0x0200``
+     - ``SPAN_PCP_MAP``
+     - 4p+2:4p
+     - ``class``
+     - RW
+     - p
+   * - ``0x0204``
+     - ``SPAN_PORT_CTRL``
+     - 2:0
+     - ``default_class``
+     - RW
+     - 0
+   * - ``0x0204``
+     - ``SPAN_PORT_CTRL``
+     - 8
+     - ``pfc_rx_en``
+     - RW
+     - 1
+   * - ``0x0204``
+     - ``SPAN_PORT_CTRL``
+     - 9
+     - ``pfc_tx_en``
+     - RW
+     - 1
+   * - ``0x0208``
+     - ``SPAN_PAUSE_TIME``
+     - 15:0
+     - ``pause_time``
+     - RW
+     - ``0xFFFF``
+   * - ``0x020C``
+     - ``SPAN_SRC_MAC_LO``
+     - 31:0
+     - ``src_mac_lo``
+     - RW
+     - ``0x00000002``
+   * - ``0x0210``
+     - ``SPAN_SRC_MAC_HI``
+     - 15:0
+     - ``src_mac_hi``
+     - RW
+     - ``0x0200``
+   * - ``0x0214``
+     - ``SPAN_STRICT``
+     - 7:0
+     - ``strict``
+     - RW
+     - 0
+   * - ``0x0220 + 4c``
+     - ``SPAN_DRR_QUANTUM[c]``
+     - 15:0
+     - ``quantum``
+     - RW
+     - 9216
+
+- ``PCP_MAP`` gives the class of each received PCP in a 4-bit slot, so the
+  reset value ``0x76543210`` is the identity map. Bit 3 of each slot is zero.
+- ``pause_time`` is the time in quanta carried by every XOFF the port sends.
+  Values below 512 are refused.
+- The source address is ``src_mac_hi`` followed by ``src_mac_lo``, most
+  significant byte first on the wire. The reset addresses are the locally
+  administered 02-00-00-00-00-01 (local port) and 02-00-00-00-00-02 (span
+  port). The two words are written separately, so a PFC frame sent between
+  the two writes carries half of each address.
+- ``strict`` bit ``c`` set makes class ``c`` strict priority on the port's
+  transmit side. Other classes share the remaining bandwidth by deficit round
+  robin with ``DRR_QUANTUM[c]`` bytes a round.
+
+Admission registers
+-------------------
+
+The ``l2s`` block counts in 64-byte cells of pool A and the ``s2l`` block in
+bytes of the deep buffer. Fields that a direction does not use
+(``span_km`` and ``hdrm_extra`` for ``l2s``, ``headroom`` for ``s2l``) have no
+register and are driven as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - ``0x0300``
+     - ``L2S_LOSSLESS``
+     - 7:0
+     - ``lossless``
+     - RW
+     - ``0xFF``
+   * - ``0x0304``
+     - ``L2S_ALPHA``
+     - 4c+3:4c
+     - ``alpha``
+     - RW
+     - 6
+   * - ``0x0308``
+     - ``L2S_POOL_LIMIT``
+     - 31:0
+     - ``pool_limit``
+     - RW
+     - 3840
+   * - ``0x030C``
+     - ``L2S_HEADROOM``
+     - 31:0
+     - ``headroom``
+     - RW
+     - 1280
+   * - ``0x0318``
+     - ``L2S_XON_DELTA``
+     - 31:0
+     - ``xon_delta``
+     - RW
+     - 16
+   * - ``0x0400``
+     - ``S2L_LOSSLESS``
+     - 7:0
+     - ``lossless``
+     - RW
+     - ``0xFF``
+   * - ``0x0404``
+     - ``S2L_ALPHA``
+     - 4c+3:4c
+     - ``alpha``
+     - RW
+     - 6
+   * - ``0x0408``
+     - ``S2L_POOL_LIMIT``
+     - 31:0
+     - ``pool_limit``
+     - RW
+     - 62000000
+   * - ``0x0410``
+     - ``S2L_SPAN_KM``
+     - 7:0
+     - ``span_km``
+     - RW
+     - 100
+   * - ``0x0414``
+     - ``S2L_HDRM_EXTRA``
+     - 31:0
+     - ``hdrm_extra``
+     - RW
+     - 16384
+   * - ``0x0418``
+     - ``S2L_XON_DELTA``
+     - 31:0
+     - ``xon_delta``
+     - RW
+     - 65536
+
+- ``lossless`` bit ``c`` set makes class ``c`` lossless in that direction. It
+  then raises XOFF and is never tail-dropped.
+- An alpha code ``k`` gives alpha = 2^(k-6), from 1/64 (code 0) to 8 (code 9).
+  Codes 10 to 15 are refused. The reset value of each ``ALPHA`` register is
+  ``0x66666666`` (alpha 1 for every class).
+- ``pool_limit`` is ``P``. The ``l2s`` reset value is the pool's 4,096 cells
+  less 256 cells kept back for the pre-allocated tails and frames in flight
+  inside the pool.
+- ``L2S_HEADROOM`` is ``H`` for the short reach to the local switch, in cells.
+- The ``s2l`` headroom is computed by admission from ``span_km`` and
+  ``hdrm_extra`` and can be read in ``S2L_HEADROOM``.
+- ``xon_delta`` is the hysteresis subtracted from every XOFF limit for the XON
+  test.
+
+The reset value of ``L2S_HEADROOM`` covers the data that can still arrive from
+the local switch after a class goes XOFF. We count it at 100 Gb/s
+(12.5 bytes a nanosecond) as follows:
+
+- 100 m of fiber at 4.9 ns a metre each way is 980 ns, or 12,250 bytes;
+- the switch's reaction to a received pause at 100 Gb/s is at most 394
+  quanta of 64 bytes, or 25,216 bytes;
+- two maximum frames of 9,216 bytes, one ahead of our PFC frame on local TX
+  and one that the switch has already started, are 18,432 bytes.
+
+That is 55,898 wire bytes. The worst density is 65-byte client frames, which
+take two cells for 89 wire bytes, so the data fills 55,898 x 2 / 89 = 1,257
+cells. We round up to 1,280, which leaves 23 cells (about 1 KB) for the
+block's own reaction from the XOFF decision to the PFC frame, and gives a
+shared pool ``S = P - H`` of 2,560 cells.
+
+Deep path registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - ``0x0500``
+     - ``SPILL_CTRL``
+     - 0
+     - ``enable``
+     - RW
+     - 1
+   * - ``0x0504``
+     - ``RESERVE_CELLS``
+     - 12:0
+     - ``reserve_cells``
+     - RW
+     - 432
+   * - ``0x0508``
+     - ``FLUSH_CYCLES``
+     - 15:0
+     - ``flush_cycles``
+     - RW
+     - 256
+   * - ``0x050C``
+     - ``HBM_BASE_LO``
+     - 31:16
+     - ``hbm_base_lo``
+     - RW
+     - 0
+   * - ``0x0510``
+     - ``HBM_BASE_HI``
+     - 7:0
+     - ``hbm_base_hi``
+     - RW
+     - 0
+   * - ``0x0514``
+     - ``SEG_COUNT``
+     - 10:0
+     - ``seg_count``
+     - RW
+     - 1024
+   * - ``0x0520 + 4c``
+     - ``SPILL_CELLS[c]``
+     - 12:0
+     - ``spill_cells``
+     - RW
+     - 512
+   * - ``0x0540 + 4c``
+     - ``REFILL_CELLS[c]``
+     - 12:0
+     - ``refill_cells``
+     - RW
+     - 480
+
+- ``enable`` lets ``s2l`` admission steer classes to HBM. With it clear no
+  class enters spill mode, and a class already spilling finishes normally.
+- The HBM ring area is ``seg_count`` segments of 64 KiB from the 40-bit byte
+  address ``hbm_base``. ``HBM_BASE_LO`` holds address bits 31:16 in its bits
+  31:16, and its bits 15:0 read as zero, because the base is 64 KiB aligned.
+  ``HBM_BASE_HI`` holds address bits 39:32.
+- ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` are refused while any
+  class is spilling. ``SEG_COUNT`` takes 1 to 1,024.
+- A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
+  free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
+  stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.
+  ``REFILL_CELLS`` values below 152 are refused.
+- A partly filled HBM block is written out after ``flush_cycles`` cycles
+  without a new record of its class.
+
+Status registers
+----------------
+
+Status registers are read only and show the units' state in the cycle of the
+read (the first access cycle).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+   * - ``0x0600``
+     - ``PAUSE``
+     - 7:0
+     - ``local_pause``
+     - RO
+     - 0
+   * - ``0x0600``
+     - ``PAUSE``
+     - 15:8
+     - ``span_pause``
+     - RO
+     - 0
+   * - ``0x0604``
+     - ``XOFF``
+     - 7:0
+     - ``l2s_xoff``
+     - RO
+     - 0
+   * - ``0x0604``
+     - ``XOFF``
+     - 15:8
+     - ``s2l_xoff``
+     - RO
+     - 0
+   * - ``0x0608``
+     - ``SPILL_MODE``
+     - 7:0
+     - ``spill_mode``
+     - RO
+     - 0
+   * - ``0x060C``
+     - ``SEG_USED``
+     - 10:0
+     - ``seg_used``
+     - RO
+     - 0
+   * - ``0x0610``
+     - ``POOL_A_FREE``
+     - 12:0
+     - ``pool_a_free``
+     - RO
+     - 4088
+   * - ``0x0614``
+     - ``POOL_B_FREE``
+     - 12:0
+     - ``pool_b_free``
+     - RO
+     - 4088
+   * - ``0x0618``
+     - ``L2S_TOTAL``
+     - 31:0
+     - ``l2s_total``
+     - RO
+     - 0
+   * - ``0x061C``
+     - ``S2L_TOTAL``
+     - 31:0
+     - ``s2l_total``
+     - RO
+     - 0
+   * - ``0x0620``
+     - ``S2L_HEADROOM``
+     - 31:0
+     - ``s2l_headroom``
+     - RO
+     - 12284816
+   * - ``0x0640 + 4c``
+     - ``L2S_USE[c]``
+     - 31:0
+     - ``l2s_use``
+     - RO
+     - 0
+   * - ``0x0660 + 4c``
+     - ``S2L_USE[c]``
+     - 31:0
+     - ``s2l_use``
+     - RO
+     - 0
+
+- ``local_pause`` bit ``c`` is set while local TX holds class ``c`` paused by a
+  received PFC frame, and ``span_pause`` likewise for span TX.
+- ``l2s_xoff`` and ``s2l_xoff`` are the XOFF states of the two admission units,
+  sent as PFC on local TX and span TX.
+- ``USE`` and ``TOTAL`` are in cells for ``l2s`` and in bytes for ``s2l``.
+- The reset column for status gives the value in an idle block after reset:
+  every cell free except the eight pre-allocated tails, and the ``s2l``
+  headroom of the default 100 km span (100 x 122,500 + 18,432 + 16,384 bytes),
+  available once admission has computed it.
+
+Counters
+--------
+
+Every counter is 64 bits wide. The low word is at the counter's address and
+the high word 4 bytes above. Per-class counters take 8 bytes per class, so
+counter ``X`` of class ``c`` is at ``X + 8c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - ``0x1000 + 8c``
+     - ``LOCAL_RX_FRAMES[c]``
+     - data frames received on local RX and forwarded to admission
+   * - ``0x1040 + 8c``
+     - ``LOCAL_RX_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x1080 + 8c``
+     - ``LOCAL_TX_FRAMES[c]``
+     - frames read for local TX by its scheduler
+   * - ``0x10C0 + 8c``
+     - ``LOCAL_TX_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x1100 + 8c``
+     - ``LOCAL_RX_ERR[c]``
+     - forwarded local RX frames that ended with the error flag
+   * - ``0x1140 + 8c``
+     - ``LOCAL_RUNT[c]``
+     - local RX frames under 60 bytes, dropped
+   * - ``0x1180 + 8c``
+     - ``LOCAL_GIANT[c]``
+     - local RX frames over 9,212 bytes, dropped
+   * - ``0x11C0 + 8c``
+     - ``LOCAL_MAC_CTRL[c]``
+     - local RX MAC control frames other than a good PFC frame
+   * - ``0x1200 + 8c``
+     - ``LOCAL_PFC_RX[c]``
+     - PFC frames accepted on local RX that paused or released class ``c``
+   * - ``0x1240 + 8c``
+     - ``LOCAL_PFC_TX[c]``
+     - PFC frames sent on local TX that named class ``c``
+   * - ``0x1400 + 8c``
+     - ``SPAN_RX_FRAMES[c]``
+     - as ``LOCAL_RX_FRAMES`` for span RX
+   * - ``0x1440 + 8c``
+     - ``SPAN_RX_BYTES[c]``
+     - as ``LOCAL_RX_BYTES`` for span RX
+   * - ``0x1480 + 8c``
+     - ``SPAN_TX_FRAMES[c]``
+     - frames read for span TX by its scheduler
+   * - ``0x14C0 + 8c``
+     - ``SPAN_TX_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x1500 + 8c``
+     - ``SPAN_RX_ERR[c]``
+     - as ``LOCAL_RX_ERR`` for span RX
+   * - ``0x1540 + 8c``
+     - ``SPAN_RUNT[c]``
+     - as ``LOCAL_RUNT`` for span RX
+   * - ``0x1580 + 8c``
+     - ``SPAN_GIANT[c]``
+     - as ``LOCAL_GIANT`` for span RX
+   * - ``0x15C0 + 8c``
+     - ``SPAN_MAC_CTRL[c]``
+     - as ``LOCAL_MAC_CTRL`` for span RX
+   * - ``0x1600 + 8c``
+     - ``SPAN_PFC_RX[c]``
+     - PFC frames accepted on span RX that paused or released class ``c``
+   * - ``0x1640 + 8c``
+     - ``SPAN_PFC_TX[c]``
+     - PFC frames sent on span TX that named class ``c``
+   * - ``0x1800 + 8c``
+     - ``L2S_ACCEPT_FRAMES[c]``
+     - frames charged by ``l2s`` admission at their EOF
+   * - ``0x1840 + 8c``
+     - ``L2S_ACCEPT_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x1880 + 8c``
+     - ``L2S_LOSSY_DROP[c]``
+     - frames tail-dropped by ``l2s`` admission on a lossy class
+   * - ``0x18C0 + 8c``
+     - ``L2S_OVERRUN_DROP[c]``
+     - lossless frames dropped by ``l2s`` admission for want of buffer
+   * - ``0x1C00 + 8c``
+     - ``S2L_ACCEPT_FRAMES[c]``
+     - frames charged by ``s2l`` admission at their EOF
+   * - ``0x1C40 + 8c``
+     - ``S2L_ACCEPT_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x1C80 + 8c``
+     - ``S2L_LOSSY_DROP[c]``
+     - frames tail-dropped by ``s2l`` admission on a lossy class
+   * - ``0x1CC0 + 8c``
+     - ``S2L_OVERRUN_DROP[c]``
+     - lossless frames dropped by ``s2l`` admission for want of buffer
+   * - ``0x1D00 + 8c``
+     - ``S2L_SPILL_FRAMES[c]``
+     - frames steered to the spill unit
+   * - ``0x1D40 + 8c``
+     - ``S2L_SPILL_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x2000 + 8c``
+     - ``REFILL_FRAMES[c]``
+     - frames appended to pool B from HBM
+   * - ``0x2040 + 8c``
+     - ``REFILL_BYTES[c]``
+     - client bytes of those frames
+   * - ``0x2080 + 8c``
+     - ``HBM_ERR_FRAMES[c]``
+     - frames delivered with the HBM error flag
+   * - ``0x20C0 + 8c``
+     - ``HBM_LOST_FRAMES[c]``
+     - frames dropped because their record header was in a bad block
+   * - ``0x2100 + 8c``
+     - ``SEG_DROP_FRAMES[c]``
+     - spilled frames dropped because no HBM segment was free
+   * - ``0x2140``
+     - ``HBM_WR_RESP_ERR``
+     - write responses with ``SLVERR`` or ``DECERR``
+   * - ``0x2148``
+     - ``HBM_RD_RESP_ERR``
+     - read bursts returned with ``SLVERR`` or ``DECERR``
+
+Every counter is RW with reset value 0 and counts the event of the unit that
+owns it, indexed by the class reported with the event. Receive-side drop
+counters (``RX_ERR``, ``RUNT``, ``GIANT``, ``MAC_CTRL``) use the class the
+receive side reports for the frame. A byte counter adds the frame's client
+bytes, without FCS, preamble or gap.
+
+Reading and clearing counters
+-----------------------------
+
+- A read of a counter's low word returns bits 31:0 and latches bits 63:32 of
+  the same value. A read of the high word of that counter returns the latched
+  bits, so a low-then-high read pair never tears, and so does every further
+  high-word read until the next low-word read. A high-word read returns the
+  counter's current high word instead when the last low-word read was of
+  another counter, or when a counter clear came after it.
+- A write of any value to either word of a counter clears the whole counter,
+  whatever ``PSTRB`` holds. Writing 1 to ``CNT_CLEAR.all`` clears every counter
+  in the same cycle.
+- Counters read as zero from the first cycle after reset. The counter RAMs are
+  not reset and are not swept. A valid bit per counter, kept in flops and
+  reset, makes a counter read as zero until its first event after a reset or
+  clear, so there is no sweep period and no access has to wait.
+
+Requests that meet on one register
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Counter event in the first access cycle of a write that clears the
+       counter
+     - The clear goes first, so the counter holds exactly that event
+       afterwards. Every event presented in an earlier cycle is cleared
+   * - Counter event and a read of that counter
+     - The read returns every event presented at least 4 cycles before its
+       first access cycle and none presented in that cycle or later. Events in
+       between may or may not be included, and are never lost
+   * - Events on one counter in consecutive cycles
+     - All counted. Each counter has one source, which reports at most one
+       event a cycle, so two events never meet on one counter in a cycle
+   * - An interrupt cause and a write of 1 to its ``IRQ_STATUS`` bit in one
+       cycle
+     - The bit stays set
+   * - Several causes of one interrupt bit in one cycle
+     - The bit is set once
+   * - A write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` in the
+       cycle a class enters spill mode
+     - Decided by ``SPILL_MODE`` in the write cycle. A class that enters spill
+       mode in that same cycle does not refuse the write, and software must
+       only move the ring area while ``SPILL_CTRL.enable`` is clear and
+       ``SPILL_MODE`` reads zero
+   * - A configuration write while traffic runs
+     - The new value drives the units from the cycle in which ``PREADY`` is
+       high
+
+Counter implementation
+----------------------
+
+Each event source has its own bank, a register file with one word per class
+that holds the frame count and, where the source has one, the byte count.
+Every bank updates through a three-stage read-modify-write pipeline: the RAM
+is read in the cycle the event is presented, the sum is formed in the next
+cycle, and it is written back in the third. An event on the same class as one
+of the two events before it takes the newer sum from the pipeline instead of
+the RAM word. A second copy of each bank, written with the same words, serves
+APB reads so that reads never take the update pipeline's read port. PFC
+counters and the two HBM response counters are flops, because one PFC frame
+can name all eight classes in one cycle.
+
+The live bits mentioned above are flops, one per counter. A clear resets the
+bit and zeroes the counter's sums still in the pipeline. There is no reset
+sweep, so the sweep length is zero cycles.
