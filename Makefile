@@ -9,6 +9,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 UNITS     := cell adm spill
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
+.SECONDEXPANSION:
 
 all: lint elab test
 
@@ -20,16 +21,40 @@ lint:
 # ELABORATION CHECKS
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	python3 scripts/check_elab.py $(BUILD)/elab/yosys.log
+	rm -f $(BUILD)/elab/yosys.log $(BUILD)/elab/netlist.il
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys | cat > $(BUILD)/elab/netlist.il
+	python3 scripts/check_elab.py $(BUILD)/elab/yosys.log $(BUILD)/elab/netlist.il
+
+# SYNTHESIS (outside CI)
+# The OpenROAD flow runs in a work folder under $(BUILD). SYN_TOP, SYN_PARAMS
+# and SYN_FILES pick another top, for example a RAM wrapper alone.
+SYN_TOP    ?= gtm_top
+SYN_PARAMS ?=
+SYN_FILES  ?=
+SYN_WORK   ?= $(abspath $(BUILD))/flow/$(SYN_TOP)
+SYN_FLOW   := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+              DESIGN_NAME=$(SYN_TOP) VERILOG_TOP_PARAMS="$(SYN_PARAMS)" NUM_CORES=2 \
+              $(if $(SYN_FILES),VERILOG_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))")
+SYN_RESULT := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && TMPDIR=/tmp $(SYN_FLOW) synth
+	cd $(SYN_WORK) && TMPDIR=/tmp GTM_TOP=$(SYN_TOP) GTM_NETLIST=$(SYN_RESULT)/1_2_yosys.v \
+	  GTM_SDC=$(abspath syn/constraint.sdc) GTM_REPORT_DIR=$(SYN_WORK) \
+	  GTM_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit $(abspath syn/timing.tcl)
+	python3 syn/synth_report.py $(SYN_WORK)
 
 # SIMULATION
-$(BUILD)/unit-%/Vtb: $(RTL_SRCS) $(wildcard dv/unit/%/*) $(wildcard dv/bfm/*)
+$(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$*/obj -o ../Vtb
 
-unit-%: $(BUILD)/unit-%/Vtb
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit-%/Vtb
 	scripts/run_tests.sh $< dv/unit/$*/tests.txt $(BUILD)/unit-$*/logs
 
 $(BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*)

@@ -7,7 +7,10 @@ module gtm_adm
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
   input  gtm_adm_cfg_t                           i_cfg,
+  // The spill settings are shared with the spill unit, which reads the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   input  gtm_spill_cfg_t                         i_spill_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // FRAMES FROM PFC RECEIVE
   input  logic                                   i_in_valid,
@@ -36,5 +39,465 @@ module gtm_adm
   output logic [BYTE_CNT_W-1:0]                  o_headroom,
   output gtm_adm_evt_t                           o_evt
 );
+
+  localparam int CHARGE_W = LEN_W + 1;
+  localparam int BEAT_CNT_W = LEN_W - NBYTES_W;
+  // Pool writes that i_pool_avail may not show yet, see the room test below
+  localparam int AVAIL_WIN = AVAIL_LAT + 2;
+  localparam int WIN_CNT_W = $clog2(AVAIL_WIN + 1);
+  localparam int ROOM_W = AVAIL_W + 1;
+
+  typedef enum logic [2:0] {
+    TGT_NONE    = 3'd0,
+    TGT_POOL    = 3'd1,
+    TGT_SPILL   = 3'd2,
+    TGT_LOSSY   = 3'd3,
+    TGT_OVERRUN = 3'd4
+  } target_e;
+
+  // SAMPLED POOL AND STAGING STATE
+  logic signed [AVAIL_W-1:0]   avail_r;
+  logic [AVAIL_WIN-1:0]        pool_hist_r;  // pool beats steered 1 to AVAIL_WIN cycles ago
+  logic [WIN_CNT_W-1:0]        pool_recent;
+  logic signed [ROOM_W-1:0]    avail_eff;
+  logic                        pool_room_r;
+  logic                        pool_low_r;
+  logic                        spill_room_r;
+  logic [NUM_CLASSES-1:0]      class_full_r;
+
+  // These samples run in reset too, so they are valid when reset ends
+  always_ff @(posedge i_clk) begin
+    avail_r      <= i_pool_avail;
+    spill_room_r <= i_spill_room;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_full_r[c] <= (i_pool_class_cells[c] >= i_spill_cfg.spill_cells[c]);
+    end
+  end
+
+  // Every beat steered to the pool in the window counts against the sampled
+  // avail, and one more is assumed for the beat now being steered.
+  always_comb begin
+    pool_recent = '0;
+    for (int i = 0; i < AVAIL_WIN; i++) begin
+      pool_recent = pool_recent + WIN_CNT_W'(pool_hist_r[i]);
+    end
+    avail_eff = ROOM_W'(avail_r) - ROOM_W'(pool_recent) - ROOM_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    pool_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS));
+    pool_low_r  <= (avail_eff < ROOM_W'(MAX_FRAME_CELLS))
+                || (avail_eff < $signed(ROOM_W'(i_spill_cfg.reserve_cells)));
+  end
+
+  // STEERING STAGE
+  logic [NUM_CLASSES-1:0]      over;
+  logic [NUM_CLASSES-1:0]      spill_r;
+  logic [NUM_CLASSES-1:0]      spill_nxt;
+  logic [NUM_CLASSES-1:0]      ring_zero;
+  logic [NUM_CLASSES-1:0]      spill_open;
+  logic [NUM_CLASSES-1:0]      spill_pend;
+  logic [NUM_CLASSES-1:0]      spill_sof;
+  logic [NUM_CLASSES-1:0]      spill_set;
+  logic [NUM_CLASSES-1:0]      spill_clear;
+
+  logic                        s1_pool_r;
+  logic                        s1_spill_r;
+  gtm_beat_t                   s1_beat_r;
+  logic                        s2_pool_r;
+  logic                        s2_spill_r;
+  gtm_beat_t                   s2_beat_r;
+
+  logic                        frame_open_r;
+  logic [CLASS_W-1:0]          frame_class_r;
+  target_e                     frame_target_r;
+  logic [BEAT_CNT_W-1:0]       frame_beats_r;
+  logic                        in_sof;
+  logic                        in_eof;
+  logic [CLASS_W-1:0]          in_class;
+  logic                        to_spill;
+  logic                        room;
+  target_e                     sof_target;
+  target_e                     target;
+  logic [BEAT_CNT_W-1:0]       beats_before;
+  logic [LEN_W-1:0]            frame_bytes;
+  logic [CHARGE_W-1:0]         frame_charge;
+  logic [NBYTES_W+1:0]         tail_bytes;  // last beat rounded up to 8 bytes
+
+  assign in_sof   = i_in_valid && i_in_beat.sof;
+  assign in_class = i_in_beat.cls;
+  assign in_eof   = i_in_valid && i_in_beat.eof && (in_sof || frame_open_r);
+
+  // Path and drop decision at SOF
+  always_comb begin
+    to_spill = 1'b0;
+    if (DEEP) begin
+      to_spill = spill_r[in_class]
+              || (i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r));
+    end
+    room = to_spill ? spill_room_r : pool_room_r;
+    if (!i_cfg.lossless[in_class] && (over[in_class] || !room)) begin
+      sof_target = TGT_LOSSY;
+    end else if (i_cfg.lossless[in_class] && !room) begin
+      sof_target = TGT_OVERRUN;
+    end else if (to_spill) begin
+      sof_target = TGT_SPILL;
+    end else begin
+      sof_target = TGT_POOL;
+    end
+  end
+
+  // Beats with no open frame (after reset in mid-frame) are discarded
+  always_comb begin
+    if (!i_in_valid) begin
+      target = TGT_NONE;
+    end else if (i_in_beat.sof) begin
+      target = sof_target;
+    end else if (frame_open_r) begin
+      target = frame_target_r;
+    end else begin
+      target = TGT_NONE;
+    end
+  end
+
+  // Frame length and charge at EOF
+  always_comb begin
+    beats_before = in_sof ? '0 : frame_beats_r;
+    tail_bytes   = ((NBYTES_W + 2)'(i_in_beat.nbytes) + (NBYTES_W + 2)'(8))
+                 & ~(NBYTES_W + 2)'(7);
+    frame_bytes  = LEN_W'({beats_before, NBYTES_W'(0)})
+                 + LEN_W'(i_in_beat.nbytes) + LEN_W'(1);
+    if (DEEP) begin
+      frame_charge = CHARGE_W'({beats_before, NBYTES_W'(0)}) + CHARGE_W'(tail_bytes)
+                   + CHARGE_W'(RECORD_HDR_BYTES);
+    end else begin
+      frame_charge = CHARGE_W'(beats_before) + CHARGE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r   <= 1'b0;
+      frame_class_r  <= '0;
+      frame_target_r <= TGT_NONE;
+      frame_beats_r  <= '0;
+    end else if (i_in_valid && (target != TGT_NONE)) begin
+      frame_open_r   <= !i_in_beat.eof;
+      frame_beats_r  <= beats_before + BEAT_CNT_W'(1);
+      if (i_in_beat.sof) begin
+        frame_class_r  <= in_class;
+        frame_target_r <= sof_target;
+      end
+    end
+  end
+
+  // SPILL BITS
+  // The exit test shares this stage with the SOF decision, so a SOF of the
+  // class in the same cycle sees the bit still set and keeps it. A beat one
+  // stage further on also holds the bit, errored frames included, so the
+  // staging sees the bit with every beat of the class.
+  logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] ring_r;  // charge sent to the ring, not yet returned
+  logic                                   ret_valid_r;
+  logic [CLASS_W-1:0]                     ret_class_r;
+  logic [BYTE_CNT_W-1:0]                  ret_charge_r;
+  logic                                   ret_drop_r;
+  logic                                   chg_valid_r;
+  logic                                   chg_spill_r;
+  logic [CLASS_W-1:0]                     chg_class_r;
+  logic [CHARGE_W-1:0]                    chg_r;
+  logic [NUM_CLASSES-1:0]                 ring_under;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ring_zero[c]   = (ring_r[c] == '0);
+      spill_open[c]  = frame_open_r && (frame_target_r == TGT_SPILL)
+                    && (frame_class_r == CLASS_W'(c));
+      spill_pend[c]  = s1_spill_r && (s1_beat_r.cls == CLASS_W'(c));
+      spill_sof[c]   = in_sof && (sof_target == TGT_SPILL) && (in_class == CLASS_W'(c));
+      spill_set[c]   = spill_sof[c] && !spill_r[c];
+      spill_clear[c] = spill_r[c] && ring_zero[c] && !spill_open[c] && !spill_pend[c]
+                    && !spill_sof[c];
+    end
+    spill_nxt = DEEP ? (spill_set | (spill_r & ~spill_clear)) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_r     <= '0;
+      ret_valid_r <= 1'b0;
+    end else begin
+      spill_r     <= spill_nxt;
+      ret_valid_r <= DEEP && i_spill_ret.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_spill_ret.valid) begin
+      ret_class_r  <= i_spill_ret.cls;
+      ret_charge_r <= i_spill_ret.charge;
+      ret_drop_r   <= i_spill_ret.drop;
+    end
+  end
+
+  // Outstanding ring charge per class
+  if (DEEP) begin : g_ring
+    localparam int RING_W = BYTE_CNT_W + 2;
+    logic [NUM_CLASSES-1:0][RING_W-1:0] ring_sum;
+
+    always_comb begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ring_sum[c] = RING_W'(ring_r[c]);
+        if (chg_spill_r && (chg_class_r == CLASS_W'(c))) begin
+          ring_sum[c] = ring_sum[c] + RING_W'(chg_r);
+        end
+        if (ret_valid_r && (ret_class_r == CLASS_W'(c))) begin
+          ring_sum[c] = ring_sum[c] - RING_W'(ret_charge_r);
+        end
+        ring_under[c] = ring_sum[c][RING_W-1];
+      end
+    end
+
+    // A return above the charge sent is a spill-unit error; hold at zero
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ring_r <= '0;
+      end else begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          ring_r[c] <= ring_under[c] ? '0 : ring_sum[c][BYTE_CNT_W-1:0];
+        end
+      end
+    end
+  end else begin : g_no_ring
+    assign ring_r     = '0;
+    assign ring_under = '0;
+  end
+
+  // OUTPUT PIPELINE
+  logic                        fwd;
+
+  assign fwd = (target == TGT_POOL) || (target == TGT_SPILL);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_pool_r   <= 1'b0;
+      s1_spill_r  <= 1'b0;
+      s2_pool_r   <= 1'b0;
+      s2_spill_r  <= 1'b0;
+      pool_hist_r <= '0;
+    end else begin
+      s1_pool_r   <= (target == TGT_POOL);
+      s1_spill_r  <= (target == TGT_SPILL);
+      s2_pool_r   <= s1_pool_r;
+      s2_spill_r  <= s1_spill_r;
+      pool_hist_r <= {pool_hist_r[AVAIL_WIN-2:0], target == TGT_POOL};
+    end
+  end
+
+  // Beat data moves only with a valid beat
+  always_ff @(posedge i_clk) begin
+    if (fwd) begin
+      s1_beat_r <= i_in_beat;
+    end
+    if (s1_pool_r || s1_spill_r) begin
+      s2_beat_r <= s1_beat_r;
+    end
+  end
+
+  assign o_pool_valid  = s2_pool_r;
+  assign o_pool_beat   = s2_beat_r;
+  assign o_spill_valid = s2_spill_r;
+  assign o_spill_beat  = s2_beat_r;
+  assign o_spill_mode  = spill_r;
+
+  // FRAME EVENTS AND CHARGE
+  logic                        evt_accept_r;
+  logic                        evt_lossy_r;
+  logic                        evt_overrun_r;
+  logic [CLASS_W-1:0]          evt_class_r;
+  logic [LEN_W-1:0]            evt_bytes_r;
+  logic                        charge_ok;
+
+  assign charge_ok = in_eof && fwd && !i_in_beat.err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_accept_r  <= 1'b0;
+      evt_lossy_r   <= 1'b0;
+      evt_overrun_r <= 1'b0;
+      chg_valid_r   <= 1'b0;
+      chg_spill_r   <= 1'b0;
+    end else begin
+      evt_accept_r  <= charge_ok;
+      evt_lossy_r   <= in_eof && (target == TGT_LOSSY);
+      evt_overrun_r <= in_eof && (target == TGT_OVERRUN);
+      chg_valid_r   <= charge_ok;
+      chg_spill_r   <= charge_ok && (target == TGT_SPILL);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_eof) begin
+      evt_class_r <= in_sof ? in_class : frame_class_r;
+      evt_bytes_r <= frame_bytes;
+      chg_class_r <= in_sof ? in_class : frame_class_r;
+      chg_r       <= frame_charge;
+    end
+  end
+
+  always_comb begin
+    o_evt                    = '0;
+    o_evt.accept.valid       = evt_accept_r;
+    o_evt.accept.cls         = evt_class_r;
+    o_evt.accept.bytes       = evt_bytes_r;
+    o_evt.lossy_drop.valid   = evt_lossy_r;
+    o_evt.lossy_drop.cls     = evt_class_r;
+    o_evt.lossy_drop.bytes   = evt_bytes_r;
+    o_evt.overrun_drop.valid = evt_overrun_r;
+    o_evt.overrun_drop.cls   = evt_class_r;
+    o_evt.overrun_drop.bytes = evt_bytes_r;
+    o_evt.spilled.valid      = chg_spill_r;
+    o_evt.spilled.cls        = evt_class_r;
+    o_evt.spilled.bytes      = evt_bytes_r;
+  end
+
+  // Scheduler credit in the unit's own charge
+  logic                        deq_valid_r;
+  logic [CLASS_W-1:0]          deq_class_r;
+  logic [CHARGE_W-1:0]         deq_charge_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_valid_r <= 1'b0;
+    end else begin
+      deq_valid_r <= i_deq.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_deq.valid) begin
+      deq_class_r <= i_deq.cls;
+      if (DEEP) begin
+        deq_charge_r <= CHARGE_W'(record_bytes(i_deq.bytes));
+      end else begin
+        deq_charge_r <= CHARGE_W'((CHARGE_W'(i_deq.bytes) + CHARGE_W'(BEAT_BYTES - 1))
+                                  >> NBYTES_W);
+      end
+    end
+  end
+
+  // COUNTS, LIMITS AND THRESHOLDS
+  logic [BYTE_CNT_W-1:0]                  shared;
+  logic [BYTE_CNT_W-1:0]                  shared_xon;
+
+  gtm_adm_count #(
+    .CHARGE_W (CHARGE_W)
+  ) u_count (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_charge_valid (chg_valid_r),
+    .i_charge_class (chg_class_r),
+    .i_charge       (chg_r),
+    .i_deq_valid    (deq_valid_r),
+    .i_deq_class    (deq_class_r),
+    .i_deq_charge   (deq_charge_r),
+    .i_drop_valid   (ret_valid_r && ret_drop_r),
+    .i_drop_class   (ret_class_r),
+    .i_drop_charge  (ret_charge_r),
+    .o_use          (o_use),
+    .o_total        (o_total)
+  );
+
+  gtm_adm_hdrm #(
+    .DEEP (DEEP)
+  ) u_hdrm (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (i_cfg),
+    .o_headroom   (o_headroom),
+    .o_shared     (shared),
+    .o_shared_xon (shared_xon)
+  );
+
+  gtm_adm_eval u_eval (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_lossless   (i_cfg.lossless),
+    .i_alpha      (i_cfg.alpha),
+    .i_xon_delta  (i_cfg.xon_delta),
+    .i_shared     (shared),
+    .i_shared_xon (shared_xon),
+    .i_use        (o_use),
+    .i_total      (o_total),
+    .o_xoff       (o_xoff),
+    .o_over       (over)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic pool_sof_d;
+  logic pool_sof_dd;
+  logic spill_sof_d;
+  logic spill_sof_dd;
+
+  always_ff @(posedge i_clk) begin
+    pool_sof_d   <= in_sof && (target == TGT_POOL);
+    pool_sof_dd  <= pool_sof_d;
+    spill_sof_d  <= in_sof && (target == TGT_SPILL);
+    spill_sof_dd <= spill_sof_d;
+  end
+
+  a_one_target: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_pool_valid && o_spill_valid))
+  else $error("gtm_adm: beat sent to the pool and the staging");
+  a_no_sof_in_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_sof |-> !frame_open_r)
+  else $error("gtm_adm: SOF inside an open frame");
+  a_fixed_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(i_rst_n, 2)
+    |-> (o_pool_valid && o_pool_beat.sof) == pool_sof_dd
+     && (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
+  else $error("gtm_adm: frame start not forwarded at the fixed latency");
+  a_lossy_admit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_sof && !i_cfg.lossless[in_class] && fwd |-> !over[in_class])
+  else $error("gtm_adm: lossy frame admitted above its threshold");
+  a_pool_beat_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pool_valid |-> !$isunknown(o_pool_beat.cls) && !$isunknown(o_pool_beat.eof))
+  else $error("gtm_adm: unknown pool beat control");
+  if (!DEEP) begin : g_shallow_assert
+    a_shallow_no_spill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_spill_valid && (o_spill_mode == '0))
+    else $error("gtm_adm: spill path used in the shallow unit");
+  end
+
+  // Use above S + H needs a sender that ignores XOFF, so it is covered here and
+  // checked against the sender model at the top level
+  c_headroom_overrun: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    33'(o_total) > 33'(shared) + 33'(o_headroom));
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_assert
+    a_spill_rise: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !spill_r[c] && spill_nxt[c] |-> spill_sof[c])
+    else $error("gtm_adm: spill bit %0d set without a SOF", c);
+    a_spill_fall: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spill_r[c] && !spill_nxt[c] |-> ring_zero[c] && !spill_open[c] && !spill_pend[c])
+    else $error("gtm_adm: spill bit %0d cleared with ring charge or a frame open", c);
+    a_spill_no_pool: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_sof && (in_class == CLASS_W'(c)) && spill_r[c] |-> target != TGT_POOL)
+    else $error("gtm_adm: frame of spilling class %0d sent to the pool", c);
+    a_mode_before_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spill_valid && o_spill_beat.sof && (o_spill_beat.cls == CLASS_W'(c))
+      |-> $past(o_spill_mode[c]))
+    else $error("gtm_adm: spill bit %0d not shown before its first beat", c);
+    a_mode_with_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c])
+    else $error("gtm_adm: spill bit %0d low with a beat at the staging", c);
+    a_ring_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ring_under[c])
+    else $error("gtm_adm: ring charge of class %0d returned twice", c);
+
+    c_exit_blocked_by_sof: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      spill_r[c] && ring_zero[c] && !spill_open[c] && !spill_pend[c] && spill_sof[c]);
+  end
+`endif
 
 endmodule
