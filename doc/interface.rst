@@ -173,7 +173,9 @@ Reset
 -----
 
 The block has one clock domain and one reset, so a reset always resets all of
-it. While ``i_rst_n`` is low:
+it. ``i_rst_n`` must be held low for at least 16 cycles of ``i_clk``, because
+the headroom product and the gated spill clock need that long to settle. While
+``i_rst_n`` is low:
 
 - every ready output (``o_lrx_tready``, ``o_srx_tready``, ``o_hbm_bready``,
   ``o_hbm_rready``, ``o_apb_pready``) and every valid output is low, so no port
