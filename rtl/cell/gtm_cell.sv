@@ -3,7 +3,8 @@ module gtm_cell
   import gtm_pkg::*;
 #(
   parameter int NUM_CELLS = POOL_CELLS,
-  parameter int NUM_WRITERS = 1  // 1: pool A, 2: pool B (ingress and unpacker)
+  parameter int NUM_WRITERS = 1,  // 1: pool A, 2: pool B (ingress and unpacker)
+  parameter int FRAME_CELLS = MAX_FRAME_CELLS  // longest frame, smaller only in reduced pools
 ) (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
@@ -33,5 +34,599 @@ module gtm_cell
   input  logic [CELL_CNT_W-1:0]                  i_ext_resv,     // refill reservation
   output logic signed [AVAIL_W-1:0]              o_avail_cells
 );
+
+  localparam int IDX_W = $clog2(NUM_CELLS);
+  localparam int BANK_CELLS = NUM_CELLS / 2;
+  localparam int BANK_ADDR_W = IDX_W - 1;
+  localparam int BANK_CNT_W = $clog2(BANK_CELLS + 1);
+  localparam int READY_DEPTH = 4;
+  localparam int RESERVED = NUM_CLASSES / 2 + READY_DEPTH;  // tails, then ready cells
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int AGE_LIMIT = 2;
+  localparam int SEQ_W = 8;
+  localparam int PEND_DEPTH = 32;
+  localparam int LOCK_W = $clog2(PEND_DEPTH + 2);
+  localparam int FCELL_W = $clog2(FRAME_CELLS + 1);
+  localparam int SCRAP_CNT_W = $clog2(FRAME_CELLS + 1);
+  localparam bit HAS_WR1 = (NUM_WRITERS > 1);
+
+  // Frames between EOF and append. Each one is appended at most
+  // QUEUE_DEPTH * (AGE_LIMIT + 1) cycles after its EOF and EOFs are at least
+  // a cycle apart, so 32 entries are enough.
+  typedef struct packed {
+    logic [CLASS_W-1:0] cls;
+    logic               writer;
+    logic               scrapped;  // errored ingress frame, released instead
+    logic [LEN_W-1:0]   bytes;
+    logic [SEQ_W-1:0]   seq0;  // bank pushes up to and including the frame
+    logic [SEQ_W-1:0]   seq1;
+  } pend_t;
+
+  localparam int PEND_W = $bits(pend_t);
+
+  // PER-CLASS STATE
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      wtail_r;  // where the next frame is written
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      wtail_nxt;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] frames_r;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] frames_nxt;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] cells_r;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] cells_nxt;
+  logic [NUM_CLASSES-1:0][LOCK_W-1:0]     lock_cnt_r;  // frames from SOF to append
+  logic [NUM_CLASSES-1:0][LOCK_W-1:0]     lock_cnt_nxt;
+  logic [NUM_CLASSES-1:0]                 lock_owner_r;
+  logic [NUM_CLASSES-1:0]                 lock_owner_nxt;
+  logic [NUM_CLASSES-1:0]                 class_ready_r;
+
+  // PER-WRITER STATE
+  logic [1:0][IDX_W-1:0]   wnext_r;  // cell allocated for the writer's next beat
+  logic [1:0][IDX_W-1:0]   wnext_nxt;
+  logic [1:0]              wopen_r;
+  logic [1:0]              wopen_nxt;
+  logic [1:0][CLASS_W-1:0] wclass_r;
+  logic [FCELL_W-1:0]      wr0_cells_r;  // cells of the open ingress frame
+  logic [FCELL_W-1:0]      wr0_cells_nxt;
+  logic [LEN_W-1:0]        wr1_bytes_r;
+  logic [LEN_W-1:0]        wr1_bytes;
+
+  // WRITE STAGE
+  logic                    wr1_class_held;
+  logic                    wr1_room;
+  logic                    wr_go;
+  logic                    wr_sel;
+  gtm_beat_t               wr_beat;
+  logic [IDX_W-1:0]        wr_cell;
+  logic                    pref_bank;
+  logic                    alloc_bank;
+  logic [IDX_W-1:0]        alloc_cell;
+  logic                    wr_eof;
+  logic                    scrapped;
+  logic [1:0]              push;
+  logic [1:0]              take;
+
+  // BANKS AND ALLOCATORS
+  logic [1:0]                         ready_valid;
+  logic [1:0][BANK_ADDR_W-1:0]        ready_addr;
+  logic [1:0][BANK_CNT_W-1:0]         bank_free;
+  logic [1:0]                         rel_a_valid;
+  logic [1:0]                         rel_b_valid;
+  logic [1:0][QCNT_W-1:0]             queue_count;
+  logic [1:0][SEQ_W-1:0]              push_seq;
+  logic [1:0][SEQ_W-1:0]              write_seq;
+  logic [1:0]                         bank_block;
+  logic [1:0]                         bank_read;
+  logic [BANK_ADDR_W-1:0]             bank_addr;
+  logic [1:0][DATA_W-1:0]             bank_data;
+  logic [1:0][IDX_W-1:0]              bank_next;
+  logic [1:0][NBYTES_W-1:0]           bank_nbytes;
+  logic [1:0]                         bank_eof;
+  logic [1:0]                         bank_err;
+  logic [1:0]                         bank_write;
+  logic [1:0][BANK_ADDR_W-1:0]        bank_write_addr;
+
+  // RELEASE PATHS
+  logic                    rd_rel_valid;
+  logic [IDX_W-1:0]        rd_rel_cell;
+  logic                    scrap_rel_valid;
+  logic [IDX_W-1:0]        scrap_rel_cell;
+  logic [SCRAP_CNT_W-1:0]  scrap_held;
+
+  // READER
+  logic                    rd_issue;
+  logic [IDX_W-1:0]        rd_issue_cell;
+  logic [CLASS_W-1:0]      rd_issue_class;
+  logic                    deq_take;
+
+  // APPEND
+  pend_t                   pend_in;
+  pend_t                   pend_head;
+  logic [PEND_W-1:0]       pend_head_bits;
+  logic                    pend_valid;
+  logic                    pend_room;
+  logic [$clog2(PEND_DEPTH+1)-1:0] pend_count;
+  logic [1:0][SEQ_W-1:0]   seq_diff;  // negative while cells of the head frame are queued
+  logic                    pend_done;
+  logic                    append;
+  gtm_frame_evt_t          wr1_append_r;
+
+  // COUNTS
+  logic [CELL_CNT_W-1:0]     free_r;
+  logic [CELL_CNT_W-1:0]     free_nxt;
+  logic [CELL_CNT_W-1:0]     resv_r;
+  logic [CELL_CNT_W-1:0]     resv_nxt;
+  logic [CELL_CNT_W-1:0]     resv_term;
+  logic signed [AVAIL_W:0]   avail_base;
+  logic signed [AVAIL_W:0]   avail_wide;
+  logic signed [AVAIL_W-1:0] avail_r;
+
+  // WRITER SELECT
+  // Writer 0 never waits, so writer 1 is offered the port only in cycles
+  // without an ingress beat. Writer 1 also waits while ingress holds its class,
+  // while a bank queue is half full (to keep the reader's share of the banks)
+  // or while no ready cell is queued.
+  assign wr1_class_held = (lock_cnt_r[i_wr1_beat.cls] != '0) && !lock_owner_r[i_wr1_beat.cls];
+  assign wr1_room       = (queue_count[0] < QCNT_W'(QUEUE_DEPTH / 2))
+                       && (queue_count[1] < QCNT_W'(QUEUE_DEPTH / 2))
+                       && (ready_valid != '0);
+  assign o_wr1_ready    = HAS_WR1 && i_rst_n && !i_wr0_valid && wr1_room
+                       && !(i_wr1_beat.sof && wr1_class_held);
+
+  assign wr_go   = i_wr0_valid || (i_wr1_valid && o_wr1_ready);
+  assign wr_sel  = !i_wr0_valid;
+  assign wr_beat = wr_sel ? i_wr1_beat : i_wr0_beat;
+
+  // CELL AND LINK
+  // A frame starts in its class's pre-allocated tail. Every beat takes the
+  // cell its successor is written to, from the bank opposite its own unless
+  // that bank has no ready cell.
+  assign wr_cell    = wr_beat.sof ? wtail_r[wr_beat.cls] : wnext_r[wr_sel];
+  assign pref_bank  = !wr_cell[0];
+  assign alloc_bank = ready_valid[pref_bank] ? pref_bank : !pref_bank;
+  assign alloc_cell = {ready_addr[alloc_bank], alloc_bank};
+  assign wr_eof     = wr_go && wr_beat.eof;
+  assign scrapped   = wr_eof && !wr_sel && wr_beat.err;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      push[b] = wr_go && (wr_cell[0] == b[0]);
+      take[b] = wr_go && (alloc_bank == b[0]);
+    end
+  end
+
+  // WRITER STATE
+  assign wr1_bytes = (wr_beat.sof ? '0 : wr1_bytes_r) + LEN_W'(wr_beat.nbytes) + 1'b1;
+
+  always_comb begin
+    wnext_nxt     = wnext_r;
+    wopen_nxt     = wopen_r;
+    wr0_cells_nxt = wr0_cells_r;
+    wtail_nxt     = wtail_r;
+    if (wr_go) begin
+      wnext_nxt[wr_sel] = alloc_cell;
+      wopen_nxt[wr_sel] = !wr_beat.eof;
+      if (!wr_sel) begin
+        wr0_cells_nxt = wr_beat.eof ? '0 : (wr_beat.sof ? FCELL_W'(1) : wr0_cells_r + 1'b1);
+      end
+      if (wr_beat.eof && !scrapped) begin
+        wtail_nxt[wr_beat.cls] = alloc_cell;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wtail_r[c] <= IDX_W'(c);
+      end
+      wnext_r     <= '0;
+      wopen_r     <= '0;
+      wclass_r    <= '0;
+      wr0_cells_r <= '0;
+      wr1_bytes_r <= '0;
+    end else begin
+      wtail_r     <= wtail_nxt;
+      wnext_r     <= wnext_nxt;
+      wopen_r     <= wopen_nxt;
+      wr0_cells_r <= wr0_cells_nxt;
+      if (wr_go) begin
+        wclass_r[wr_sel] <= wr_beat.cls;
+      end
+      if (wr_go && wr_sel) begin
+        wr1_bytes_r <= wr1_bytes;
+      end
+    end
+  end
+
+  // ALLOCATORS AND BANKS
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rel_a_valid[b] = rd_rel_valid && (rd_rel_cell[0] == b[0]);
+      rel_b_valid[b] = scrap_rel_valid && (scrap_rel_cell[0] == b[0]);
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    gtm_cell_alloc #(
+      .BANK_CELLS  (BANK_CELLS),
+      .RESERVED    (RESERVED),
+      .READY_DEPTH (READY_DEPTH)
+    ) u_alloc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_ready_valid (ready_valid[b]),
+      .o_ready_addr  (ready_addr[b]),
+      .i_take        (take[b]),
+      .i_rel_a_valid (rel_a_valid[b]),
+      .i_rel_a_addr  (rd_rel_cell[IDX_W-1:1]),
+      .i_rel_b_valid (rel_b_valid[b]),
+      .i_rel_b_addr  (scrap_rel_cell[IDX_W-1:1]),
+      .o_free_cells  (bank_free[b])
+    );
+
+    gtm_cell_bank #(
+      .BANK_CELLS  (BANK_CELLS),
+      .IDX_W       (IDX_W),
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .AGE_LIMIT   (AGE_LIMIT),
+      .SEQ_W       (SEQ_W)
+    ) u_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (push[b]),
+      .i_push_addr   (wr_cell[IDX_W-1:1]),
+      .i_push_data   (wr_beat.data),
+      .i_push_next   (alloc_cell),
+      .i_push_nbytes (wr_beat.nbytes),
+      .i_push_eof    (wr_beat.eof),
+      .i_push_err    (wr_beat.err),
+      .o_queue_count (queue_count[b]),
+      .o_push_seq    (push_seq[b]),
+      .o_write_seq   (write_seq[b]),
+      .o_read_block  (bank_block[b]),
+      .i_read        (bank_read[b]),
+      .i_read_addr   (bank_addr),
+      .o_read_data   (bank_data[b]),
+      .o_read_next   (bank_next[b]),
+      .o_read_nbytes (bank_nbytes[b]),
+      .o_read_eof    (bank_eof[b]),
+      .o_read_err    (bank_err[b]),
+      .o_write       (bank_write[b]),
+      .o_write_addr  (bank_write_addr[b])
+    );
+  end
+
+  // ERRORED INGRESS FRAMES
+  gtm_cell_scrap #(
+    .DEPTH (FRAME_CELLS),
+    .IDX_W (IDX_W)
+  ) u_scrap (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_take      (wr_go && !wr_sel),
+    .i_take_cell (alloc_cell),
+    .i_eof       (wr_beat.eof),
+    .i_err       (wr_beat.err),
+    .o_rel_valid (scrap_rel_valid),
+    .o_rel_cell  (scrap_rel_cell),
+    .o_held      (scrap_held)
+  );
+
+  // READER
+  gtm_cell_reader #(
+    .IDX_W (IDX_W)
+  ) u_reader (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_deq_valid   (i_deq_valid),
+    .i_deq_class   (i_deq_class),
+    .o_deq_ready   (o_deq_ready),
+    .i_rd_en       (i_rd_en),
+    .i_bank_block  (bank_block),
+    .o_bank_read   (bank_read),
+    .o_bank_addr   (bank_addr),
+    .i_bank_data   (bank_data),
+    .i_bank_next   (bank_next),
+    .i_bank_nbytes (bank_nbytes),
+    .i_bank_eof    (bank_eof),
+    .i_bank_err    (bank_err),
+    .o_issue       (rd_issue),
+    .o_issue_cell  (rd_issue_cell),
+    .o_issue_class (rd_issue_class),
+    .o_rel_valid   (rd_rel_valid),
+    .o_rel_cell    (rd_rel_cell),
+    .o_rd_valid    (o_rd_valid),
+    .o_rd_beat     (o_rd_beat)
+  );
+
+  assign deq_take = i_deq_valid && o_deq_ready;
+
+  // APPEND
+  // A frame joins its list once both bank queues have written every cell
+  // pushed up to its EOF, so the reader never meets a cell still queued.
+  assign pend_in = '{
+    cls:      wr_beat.cls,
+    writer:   wr_sel,
+    scrapped: scrapped,
+    bytes:    wr1_bytes,
+    seq0:     push_seq[0] + SEQ_W'(push[0]),
+    seq1:     push_seq[1] + SEQ_W'(push[1])
+  };
+
+  gtm_fifo #(
+    .WIDTH      (PEND_W),
+    .DEPTH      (PEND_DEPTH),
+    .NEVER_FULL (1'b1)
+  ) u_pend (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_push_valid (wr_eof),
+    .o_push_ready (pend_room),
+    .i_push_data  (pend_in),
+    .o_pop_valid  (pend_valid),
+    .i_pop_ready  (pend_done),
+    .o_pop_data   (pend_head_bits),
+    .o_count      (pend_count)
+  );
+
+  assign pend_head = pend_t'(pend_head_bits);
+  assign seq_diff[0] = write_seq[0] - pend_head.seq0;
+  assign seq_diff[1] = write_seq[1] - pend_head.seq1;
+  assign pend_done   = !seq_diff[0][SEQ_W-1] && !seq_diff[1][SEQ_W-1];
+  assign append    = pend_valid && pend_done;
+
+  // CLASS COUNTS
+  always_comb begin
+    frames_nxt     = frames_r;
+    cells_nxt      = cells_r;
+    lock_cnt_nxt   = lock_cnt_r;
+    lock_owner_nxt = lock_owner_r;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (append && !pend_head.scrapped && pend_head.cls == CLASS_W'(c)) begin
+        frames_nxt[c] = frames_nxt[c] + 1'b1;
+      end
+      if (deq_take && i_deq_class == CLASS_W'(c)) begin
+        frames_nxt[c] = frames_nxt[c] - 1'b1;
+      end
+
+      if (wr_go && wr_beat.cls == CLASS_W'(c)) begin
+        cells_nxt[c] = cells_nxt[c] + 1'b1;
+      end
+      if (rd_issue && rd_issue_class == CLASS_W'(c)) begin
+        cells_nxt[c] = cells_nxt[c] - 1'b1;
+      end
+      if (scrapped && wr_beat.cls == CLASS_W'(c)) begin
+        cells_nxt[c] = cells_nxt[c] - CELL_CNT_W'(wr0_cells_r) - 1'b1;
+      end
+
+      if (wr_go && wr_beat.sof && wr_beat.cls == CLASS_W'(c)) begin
+        lock_cnt_nxt[c]   = lock_cnt_nxt[c] + 1'b1;
+        lock_owner_nxt[c] = wr_sel;
+      end
+      if (append && pend_head.cls == CLASS_W'(c)) begin
+        lock_cnt_nxt[c] = lock_cnt_nxt[c] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_r      <= '0;
+      cells_r       <= '0;
+      lock_cnt_r    <= '0;
+      lock_owner_r  <= '0;
+      class_ready_r <= '0;
+      wr1_append_r  <= '0;
+    end else begin
+      frames_r     <= frames_nxt;
+      cells_r      <= cells_nxt;
+      lock_cnt_r   <= lock_cnt_nxt;
+      lock_owner_r <= lock_owner_nxt;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_ready_r[c] <= (frames_nxt[c] != '0);
+      end
+      wr1_append_r.valid <= HAS_WR1 && append && pend_head.writer;
+      wr1_append_r.cls   <= pend_head.cls;
+      wr1_append_r.bytes <= pend_head.bytes;
+    end
+  end
+
+  assign o_class_ready = class_ready_r;
+  assign o_class_cells = cells_r;
+  assign o_wr1_append  = wr1_append_r;
+
+  // FREE CELLS AND RESERVATION
+  // Released cells count as free in the cycle they reach the bitmap.
+  // o_avail_cells follows every event after one cycle, one better than
+  // AVAIL_LAT, so a one-cell frame that carried no reservation is seen by
+  // the next SOF decision. The cells a write takes and the change of the
+  // ingress reservation are folded into one term chosen by the beat type,
+  // which leaves a single subtraction after the writer select.
+  assign free_nxt = free_r - CELL_CNT_W'(wr_go) + CELL_CNT_W'(rd_rel_valid)
+                  + CELL_CNT_W'(scrap_rel_valid);
+  assign resv_nxt = wopen_nxt[0] ? CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(wr0_cells_nxt) : '0;
+
+  always_comb begin
+    if (!wr_go) begin
+      resv_term = resv_r;
+    end else if (wr_sel) begin
+      resv_term = resv_r + 1'b1;
+    end else if (wr_beat.eof) begin
+      resv_term = CELL_CNT_W'(1);
+    end else if (wr_beat.sof) begin
+      resv_term = CELL_CNT_W'(FRAME_CELLS);
+    end else begin
+      resv_term = resv_r;
+    end
+  end
+
+  assign avail_base = (AVAIL_W+1)'(free_r) + (AVAIL_W+1)'(rd_rel_valid)
+                    + (AVAIL_W+1)'(scrap_rel_valid) - (AVAIL_W+1)'(i_ext_resv);
+  assign avail_wide = avail_base - (AVAIL_W+1)'(resv_term);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r  <= CELL_CNT_W'(NUM_CELLS - NUM_CLASSES);
+      resv_r  <= '0;
+      avail_r <= AVAIL_W'(NUM_CELLS - NUM_CLASSES);
+    end else begin
+      free_r <= free_nxt;
+      resv_r <= resv_nxt;
+      if (avail_wide < -(2 ** (AVAIL_W - 1))) begin
+        avail_r <= AVAIL_W'(-(2 ** (AVAIL_W - 1)));
+      end else begin
+        avail_r <= AVAIL_W'(avail_wide);
+      end
+    end
+  end
+
+  assign o_free_cells  = free_r;
+  assign o_avail_cells = avail_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Every cell is free, queued for release, in a class list or open frame,
+  // the one unwritten cell each class holds (its tail, or the next cell of
+  // its open frame), or read and on its way back.
+  logic [CELL_CNT_W+3:0] cells_total;
+  logic                  conserved;
+
+  always_comb begin
+    cells_total = (CELL_CNT_W+4)'(free_r) + (CELL_CNT_W+4)'(scrap_held)
+                + (CELL_CNT_W+4)'(rd_rel_valid) + (CELL_CNT_W+4)'(scrap_rel_valid)
+                + (CELL_CNT_W+4)'(NUM_CLASSES);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cells_total += (CELL_CNT_W+4)'(cells_r[c]);
+    end
+    conserved = (cells_total == (CELL_CNT_W+4)'(NUM_CELLS))
+             && (free_r == CELL_CNT_W'(bank_free[0]) + CELL_CNT_W'(bank_free[1]));
+  end
+
+`ifndef FORMAL
+  initial begin
+    assert (NUM_CELLS == (1 << IDX_W) && NUM_CELLS >= 32 && IDX_W <= CELL_IDX_W
+            && NUM_WRITERS >= 1 && NUM_WRITERS <= 2 && FRAME_CELLS >= 2)
+    else $fatal(1, "gtm_cell: unsupported parameters");
+  end
+
+  a_conservation: assert property (@(posedge i_clk) disable iff (!i_rst_n) conserved)
+  else $error("gtm_cell: cells not conserved (%0d)", cells_total);
+
+  a_alloc_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_go |-> ready_valid[alloc_bank])
+  else $error("gtm_cell: no ready cell for a write");
+
+  a_resv_covered: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_r >= resv_r)
+  else $error("gtm_cell: free cells %0d below the ingress reservation %0d", free_r, resv_r);
+
+  a_avail_term: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    avail_wide == (AVAIL_W+1)'(free_nxt) - (AVAIL_W+1)'(resv_nxt) - (AVAIL_W+1)'(i_ext_resv));
+
+  a_wr0_not_held_by_wr1: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr0_valid && i_wr0_beat.sof |-> !(lock_cnt_r[i_wr0_beat.cls] != '0 && lock_owner_r[i_wr0_beat.cls]));
+
+  if (HAS_WR1) begin : g_wr1_checks
+    a_wr1_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr1_valid && !o_wr1_ready |=> i_wr1_valid && $stable(i_wr1_beat));
+  end
+
+  a_wr0_framing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr0_valid |-> (i_wr0_beat.sof == !wopen_r[0])
+                    && (i_wr0_beat.sof || i_wr0_beat.cls == wclass_r[0]));
+
+  a_wr1_framing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr1_valid && o_wr1_ready |-> (i_wr1_beat.sof == !wopen_r[1])
+                                   && (i_wr1_beat.sof || i_wr1_beat.cls == wclass_r[1]));
+
+  a_one_writer_per_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_go && wr_beat.sof |-> !(wopen_r[!wr_sel] && wclass_r[!wr_sel] == wr_beat.cls));
+
+  a_frame_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr0_valid && !i_wr0_beat.eof |-> int'(wr0_cells_r) < FRAME_CELLS - 1);
+
+  a_full_cells: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_go && !wr_beat.eof |-> wr_beat.nbytes == NBYTES_W'(BEAT_BYTES - 1));
+
+  a_deq_has_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_take |-> frames_r[i_deq_class] != '0);
+
+  a_append_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    append |-> lock_cnt_r[pend_head.cls] != '0);
+
+  a_pend_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_valid == (pend_count != '0) && (!wr_eof || pend_room));
+
+  if (!HAS_WR1) begin : g_no_wr1_checks
+    a_wr1_quiet: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_wr1_ready && !o_wr1_append.valid);
+  end
+
+  // Shadow state of every cell for the read-after-write rule: a read must
+  // find the cell written and no newer write still queued.
+  logic [NUM_CELLS-1:0] written_r;
+  int                   queued_r[NUM_CELLS];
+  logic [1:0][IDX_W-1:0] write_cell;
+
+  function automatic int queued_delta(input logic [IDX_W-1:0] which);
+    queued_delta = (wr_go && wr_cell == which) ? 1 : 0;
+    for (int b = 0; b < 2; b++) begin
+      if (bank_write[b] && write_cell[b] == which) begin
+        queued_delta -= 1;
+      end
+    end
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      write_cell[b] = {bank_write_addr[b], b[0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+      for (int i = 0; i < NUM_CELLS; i++) begin
+        queued_r[i] <= 0;
+      end
+    end else begin
+      if (wr_go) begin
+        written_r[alloc_cell] <= 1'b0;
+        queued_r[wr_cell]     <= queued_r[wr_cell] + queued_delta(wr_cell);
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (bank_write[b]) begin
+          written_r[write_cell[b]] <= 1'b1;
+          queued_r[write_cell[b]]  <= queued_r[write_cell[b]] + queued_delta(write_cell[b]);
+        end
+      end
+    end
+  end
+
+  a_read_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue |-> written_r[rd_issue_cell] && queued_r[rd_issue_cell] == 0)
+  else $error("gtm_cell: read of cell %0d before its write", rd_issue_cell);
+
+  // A frame waits for its cells by sequence numbers that must not wrap.
+  int pend_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !pend_valid || pend_done) begin
+      pend_wait_r <= 0;
+    end else begin
+      pend_wait_r <= pend_wait_r + 1;
+    end
+  end
+
+  a_pend_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_wait_r < QUEUE_DEPTH * (AGE_LIMIT + 1) + 2);
+`else
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (conserved);
+      assert (!wr_go || ready_valid[alloc_bank]);
+    end
+  end
+`endif
+`endif
 
 endmodule

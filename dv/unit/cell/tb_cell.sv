@@ -1,0 +1,725 @@
+// Unit testbench of the cell pool, driven cycle by cycle against the pool model.
+module tb_cell;
+  import gtm_pkg::*;
+  import gtm_cell_model_pkg::*;
+
+  localparam int NUM_POOLS = 3;  // A: product pool A, B: product pool B, S: small pool B
+  localparam int POOL_A = 0;
+  localparam int POOL_B = 1;
+  localparam int POOL_S = 2;
+  localparam int SMALL_CELLS = 32;
+  localparam int SMALL_FRAME_CELLS = 6;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // STIMULUS
+  logic                  wr0_valid;
+  gtm_beat_t             wr0_beat;
+  logic                  wr1_valid;
+  gtm_beat_t             wr1_beat;
+  logic                  deq_valid;
+  logic [CLASS_W-1:0]    deq_class;
+  logic                  rd_en;
+  logic [CELL_CNT_W-1:0] ext_resv;
+  int                    pool;
+
+  // POOL OUTPUTS
+  logic                                   wr1_ready_p[NUM_POOLS];
+  gtm_frame_evt_t                         wr1_append_p[NUM_POOLS];
+  logic                                   deq_ready_p[NUM_POOLS];
+  logic                                   rd_valid_p[NUM_POOLS];
+  gtm_beat_t                              rd_beat_p[NUM_POOLS];
+  logic [NUM_CLASSES-1:0]                 class_ready_p[NUM_POOLS];
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_cells_p[NUM_POOLS];
+  logic [CELL_CNT_W-1:0]                  free_cells_p[NUM_POOLS];
+  logic signed [AVAIL_W-1:0]              avail_p[NUM_POOLS];
+
+  for (genvar k = 0; k < NUM_POOLS; k++) begin : g_pool
+    localparam int CELLS = (k == POOL_S) ? SMALL_CELLS : POOL_CELLS;
+    localparam int WRITERS = (k == POOL_A) ? 1 : 2;
+    localparam int FRAME = (k == POOL_S) ? SMALL_FRAME_CELLS : MAX_FRAME_CELLS;
+
+    gtm_cell #(
+      .NUM_CELLS   (CELLS),
+      .NUM_WRITERS (WRITERS),
+      .FRAME_CELLS (FRAME)
+    ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_wr0_valid   (wr0_valid && pool == k),
+      .i_wr0_beat    (wr0_beat),
+      .i_wr1_valid   (wr1_valid && pool == k),
+      .o_wr1_ready   (wr1_ready_p[k]),
+      .i_wr1_beat    (wr1_beat),
+      .o_wr1_append  (wr1_append_p[k]),
+      .i_deq_valid   (deq_valid && pool == k),
+      .i_deq_class   (deq_class),
+      .o_deq_ready   (deq_ready_p[k]),
+      .i_rd_en       (rd_en && pool == k),
+      .o_rd_valid    (rd_valid_p[k]),
+      .o_rd_beat     (rd_beat_p[k]),
+      .o_class_ready (class_ready_p[k]),
+      .o_class_cells (class_cells_p[k]),
+      .o_free_cells  (free_cells_p[k]),
+      .i_ext_resv    (ext_resv),
+      .o_avail_cells (avail_p[k])
+    );
+
+    // Events the tests should reach, read from inside the pool
+    int fallback_allocs = 0;
+    int blocked_reads = 0;
+    int max_queue = 0;
+
+    always @(posedge clk) begin
+      if (rst_n && pool == k) begin
+        if (u_dut.wr_go && u_dut.alloc_bank != u_dut.pref_bank) fallback_allocs++;
+        if (read_wanted(u_dut.u_reader.i_rd_en, u_dut.u_reader.mid_frame,
+                         u_dut.u_reader.cmd_valid)
+            && u_dut.bank_block[u_dut.u_reader.read_cell[0]]) begin
+          blocked_reads++;
+        end
+        for (int b = 0; b < 2; b++) begin
+          if (int'(u_dut.queue_count[b]) > max_queue) max_queue = int'(u_dut.queue_count[b]);
+        end
+      end
+    end
+
+    final begin
+      if (pool == k) begin
+        $display("allocations from the fallback bank %0d, reads held for a write %0d, deepest write queue %0d",
+                 fallback_allocs, blocked_reads, max_queue);
+      end
+    end
+  end
+
+  function automatic bit read_wanted(logic enable, logic mid_frame, logic cmd_valid);
+    return enable && (mid_frame || cmd_valid);
+  endfunction
+
+  logic                                   wr1_ready;
+  gtm_frame_evt_t                         wr1_append;
+  logic                                   deq_ready;
+  logic                                   rd_valid;
+  gtm_beat_t                              rd_beat;
+  logic [NUM_CLASSES-1:0]                 class_ready;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_cells;
+  logic [CELL_CNT_W-1:0]                  free_cells;
+  logic signed [AVAIL_W-1:0]              avail;
+
+  assign wr1_ready   = wr1_ready_p[pool];
+  assign wr1_append  = wr1_append_p[pool];
+  assign deq_ready   = deq_ready_p[pool];
+  assign rd_valid    = rd_valid_p[pool];
+  assign rd_beat     = rd_beat_p[pool];
+  assign class_ready = class_ready_p[pool];
+  assign class_cells = class_cells_p[pool];
+  assign free_cells  = free_cells_p[pool];
+  assign avail       = avail_p[pool];
+
+  // TEST STATE
+  cell_model model;
+  string     test_name;
+  int        num_cells;
+  int        frame_cells;
+  int        cycle;
+  int        max_cycles;
+  int        next_id;
+
+  // Writer settings and state, index 0 ingress, 1 unpacker
+  bit     wr_on[2];
+  int     wr_frames_left[2];
+  int     wr_min_cells[2];
+  int     wr_max_cells[2];
+  int     wr_err_pct[2];
+  int     wr_gap_pct[2];  // idle cycles between beats
+  int     wr_idle_pct[2];  // idle cycles between frames
+  bit [NUM_CLASSES-1:0] wr_class_mask[2];
+  int     wr_fixed_class[2];  // -1: random
+  int     wr_fixed_nbytes;  // -1: random
+  bit     wr_busy[2];
+  frame_t wr_frame[2];
+  int     wr_index[2];
+  int     wr_started_at[2];
+  int     wr1_lock[NUM_CLASSES];  // writer-1 frames from SOF to o_wr1_append
+  int     wr1_lock_waits;
+
+  // Reader settings and state
+  bit [NUM_CLASSES-1:0] rd_class_mask;
+  int     rd_en_pct;
+  int     rd_cmd_pct;  // chance of offering a command in a cycle
+  int     beats_seen;
+  int     first_beat_cycle;
+  int     last_beat_cycle;
+  int     window_beats;
+  int     last_progress;
+
+  // Reservation history for the AVAIL_LAT check
+  int     avail_hist[4];
+  bit     avail_check;
+
+  // HELPERS
+  bit running;
+  bit trace;
+
+  bit failed;
+
+  function automatic void fail(string reason);
+    if (!failed) $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    failed  = 1'b1;
+    running = 1'b0;
+    $finish;
+  endfunction
+
+  function automatic int urange(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  function automatic int pick_class(bit [NUM_CLASSES-1:0] mask);
+    int options[$];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (mask[c]) options.push_back(c);
+    end
+    if (options.size() == 0) return -1;
+    return options[$urandom_range(options.size() - 1)];
+  endfunction
+
+  function automatic frame_t new_frame(int writer, int cls);
+    frame_t frame;
+    frame.id          = next_id++;
+    frame.cls         = cls;
+    frame.cells       = urange(wr_min_cells[writer], wr_max_cells[writer]);
+    frame.last_nbytes = (wr_fixed_nbytes >= 0) ? wr_fixed_nbytes : urange(0, BEAT_BYTES - 1);
+    frame.err         = chance(wr_err_pct[writer]);
+    frame.writer      = writer;
+    return frame;
+  endfunction
+
+  // Admission as the units in front of the pool apply it: a frame starts only
+  // while o_avail_cells covers it, with room for a frame the other writer
+  // started too recently to show.
+  function automatic bit admit(int writer, int cells);
+    int need = cells;
+    int other = 1 - writer;
+    if (cycle - wr_started_at[other] <= AVAIL_LAT) begin
+      need += (other == 0) ? frame_cells : wr_frame[other].cells;
+    end
+    return int'(avail) >= need;
+  endfunction
+
+  function automatic void clear_state();
+    wr_busy         = '{0, 0};
+    wr_index        = '{0, 0};
+    wr_started_at   = '{-100, -100};
+    wr1_lock        = '{default: 0};
+    wr0_valid       = 1'b0;
+    wr1_valid       = 1'b0;
+    deq_valid       = 1'b0;
+    ext_resv        = '0;
+    avail_hist      = '{default: num_cells - NUM_CLASSES};
+  endfunction
+
+  // ONE CYCLE
+  // Registered outputs are sampled first, then the inputs for the cycle are
+  // driven, then the handshakes that complete at the next edge are resolved.
+  // Tests only change settings between edges and wait with step().
+  bit wr1_taken;
+  bit deq_taken;
+
+  always begin
+    @(negedge clk);
+    if (running) begin
+      cycle_begin();
+      #1;
+      cycle_end();
+    end
+  end
+
+  // Settings change just after the edge, so no input moves at the edge itself.
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  function automatic void cycle_begin();
+    string msg;
+    int    cls;
+    cycle++;
+    if (cycle > max_cycles) fail("watchdog: cycle limit reached");
+    if (model.pending_frames() != 0 && cycle - last_progress > 20000) begin
+      fail("watchdog: no beat read for 20000 cycles with frames pending");
+    end
+    if (wr1_taken) wr1_valid = 1'b0;
+    if (deq_taken) deq_valid = 1'b0;
+    wr1_taken = 1'b0;
+    deq_taken = 1'b0;
+    // OUTPUTS OF THIS CYCLE
+    if (rd_valid) begin
+      msg = model.read(rd_beat);
+      if (msg != "") fail(msg);
+      beats_seen++;
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      last_beat_cycle = cycle;
+      last_progress   = cycle;
+    end
+    if (wr1_append.valid) begin
+      msg = model.wr1_append(int'(wr1_append.cls), int'(wr1_append.bytes));
+      if (msg != "") fail(msg);
+      wr1_lock[wr1_append.cls]--;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_ready[c] && model.frames_waiting(c) == 0) begin
+        fail($sformatf("o_class_ready[%0d] with no frame written", c));
+      end
+    end
+    // avail_hist[k] holds the model after the events of cycle - 1 - k
+    if (avail_check && int'(avail) != avail_hist[AVAIL_LAT-1] && int'(avail) != avail_hist[0]) begin
+      fail($sformatf("o_avail_cells %0d, expected %0d (AVAIL_LAT cycles old) or %0d",
+                     avail, avail_hist[AVAIL_LAT-1], avail_hist[0]));
+    end
+
+    // WRITER 0
+    wr0_valid = 1'b0;
+    if (wr_on[0] && !wr_busy[0] && wr_frames_left[0] > 0 && !chance(wr_idle_pct[0])) begin
+      bit [NUM_CLASSES-1:0] mask = wr_class_mask[0];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (wr1_lock[c] != 0 || (wr_busy[1] && wr_frame[1].cls == c)) mask[c] = 1'b0;
+      end
+      cls = (wr_fixed_class[0] >= 0) ? wr_fixed_class[0] : pick_class(mask);
+      if (cls >= 0 && mask[cls] && admit(0, frame_cells)) begin
+        wr_frame[0]      = new_frame(0, cls);
+        wr_index[0]      = 0;
+        wr_busy[0]       = 1;
+        wr_started_at[0] = cycle;
+        wr_frames_left[0]--;
+      end
+    end
+    if (wr_busy[0] && (wr_index[0] == 0 || !chance(wr_gap_pct[0]))) begin
+      wr0_valid = 1'b1;
+      wr0_beat  = make_beat(wr_frame[0], wr_index[0]);
+    end
+
+    // WRITER 1
+    if (wr_on[1] && !wr_busy[1] && wr_frames_left[1] > 0 && !chance(wr_idle_pct[1])) begin
+      cls = (wr_fixed_class[1] >= 0) ? wr_fixed_class[1] : pick_class(wr_class_mask[1]);
+      if (cls >= 0) begin
+        frame_t frame = new_frame(1, cls);
+        if (admit(1, frame.cells)) begin
+          wr_frame[1]      = frame;
+          wr_index[1]      = 0;
+          wr_busy[1]       = 1;
+          wr_started_at[1] = cycle;
+          wr_frames_left[1]--;
+          ext_resv         = CELL_CNT_W'(frame.cells);
+        end else begin
+          next_id--;
+        end
+      end
+    end
+    if (!wr1_valid && wr_busy[1] && !chance(wr_gap_pct[1])) begin
+      wr1_valid = 1'b1;
+      wr1_beat  = make_beat(wr_frame[1], wr_index[1]);
+    end
+
+    // READER
+    if (!deq_valid && chance(rd_cmd_pct)) begin
+      cls = pick_class(class_ready & rd_class_mask);
+      if (cls >= 0) begin
+        deq_valid = 1'b1;
+        deq_class = CLASS_W'(cls);
+      end
+    end
+    rd_en = chance(rd_en_pct);
+
+  endfunction
+
+  function automatic void cycle_end();
+    string msg;
+    if (trace && wr0_valid) begin
+      $display("%0d wr0 id %0d cls %0d sof %0d eof %0d err %0d idx %0d free %0d avail %0d",
+               cycle, wr_frame[0].id, wr0_beat.cls, wr0_beat.sof, wr0_beat.eof, wr0_beat.err,
+               wr_index[0], free_cells, avail);
+    end
+    if (wr0_valid) begin
+      msg = model.write(0, wr_frame[0], wr_index[0]);
+      if (msg != "") fail(msg);
+      wr_index[0]++;
+      if (wr_index[0] == wr_frame[0].cells) wr_busy[0] = 0;
+    end
+    if (wr1_valid && !wr1_ready && wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
+      wr1_lock_waits++;
+    end
+    if (wr1_valid && wr1_ready) begin
+      if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
+        fail("writer 1 took a class held by writer 0");
+      end
+      msg = model.write(1, wr_frame[1], wr_index[1]);
+      if (msg != "") fail(msg);
+      if (wr_index[1] == 0) wr1_lock[wr_frame[1].cls]++;
+      wr_index[1]++;
+      ext_resv  = ext_resv - 1'b1;
+      wr1_taken = 1'b1;
+      if (wr_index[1] == wr_frame[1].cells) wr_busy[1] = 0;
+    end
+    if (deq_valid && deq_ready) begin
+      msg = model.command(int'(deq_class));
+      if (msg != "") fail(msg);
+      deq_taken = 1'b1;
+    end
+
+    for (int i = 3; i > 0; i--) avail_hist[i] = avail_hist[i-1];
+    avail_hist[0] = model.avail(int'(ext_resv));
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic run_until_written(int limit);
+    int start = cycle;
+    while ((wr_on[0] && (wr_frames_left[0] > 0 || wr_busy[0]))
+           || (wr_on[1] && (wr_frames_left[1] > 0 || wr_busy[1]))) begin
+      step();
+      if (cycle - start > limit) fail("writers did not finish");
+    end
+  endtask
+
+  // Read everything and check the pool is back to its idle state
+  task automatic drain_and_check();
+    int start = cycle;
+    run_until_written(2_000_000);
+    rd_class_mask = '1;
+    rd_en_pct     = 100;
+    rd_cmd_pct    = 100;
+    while (model.pending_frames() != 0 || wr1_lock.sum() != 0) begin
+      step();
+      if (cycle - start > 2_000_000) fail("drain did not finish");
+    end
+    // errored frames come back at a cell a cycle
+    run(frame_cells + 40);
+    check_idle();
+  endtask
+
+  task automatic check_idle();
+    if (int'(free_cells) != model.free_cells()) begin
+      fail($sformatf("o_free_cells %0d, expected %0d", free_cells, model.free_cells()));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (int'(class_cells[c]) != model.held[c]) begin
+        fail($sformatf("o_class_cells[%0d] %0d, expected %0d", c, class_cells[c], model.held[c]));
+      end
+      if (class_ready[c] != (model.frames_waiting(c) != 0)) begin
+        fail($sformatf("o_class_ready[%0d] %0d, expected %0d", c, class_ready[c],
+                       model.frames_waiting(c) != 0));
+      end
+    end
+    if (int'(avail) != model.avail(int'(ext_resv))) begin
+      fail($sformatf("o_avail_cells %0d, expected %0d", avail, model.avail(int'(ext_resv))));
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 1'b0;
+    clear_state();
+    repeat (cycles) step();
+    model.reset();
+    clear_state();
+    // Every model frame still queued was lost with the reset.
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void set_writer(int writer, int frames, int min_cells, int max_cells,
+                                     int err_pct, int gap_pct, int idle_pct);
+    wr_on[writer]          = (frames > 0);
+    wr_frames_left[writer] = frames;
+    wr_min_cells[writer]   = min_cells;
+    wr_max_cells[writer]   = max_cells;
+    wr_err_pct[writer]     = err_pct;
+    wr_gap_pct[writer]     = gap_pct;
+    wr_idle_pct[writer]    = idle_pct;
+  endfunction
+
+  function automatic real read_rate();
+    return real'(beats_seen) / real'(last_beat_cycle - first_beat_cycle + 1);
+  endfunction
+
+  function automatic void reset_rate();
+    beats_seen       = 0;
+    first_beat_cycle = -1;
+    last_beat_cycle  = -1;
+  endfunction
+
+  // TESTS
+  task automatic test_basic();
+    // One frame per class with sizes 1, 2, 3 and the longest, then read back
+    // The small pool is read while it is written.
+    int sizes[4] = '{1, 2, 3, frame_cells};
+    foreach (sizes[s]) begin
+      rd_class_mask = (num_cells == SMALL_CELLS) ? '1 : '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wr_fixed_class[0] = c;
+        set_writer(0, 1, sizes[s], sizes[s], 0, 0, 0);
+        run_until_written(1000);
+      end
+      run(40);
+      check_idle();
+      if (num_cells == SMALL_CELLS || s == 3) drain_and_check();
+    end
+  endtask
+
+  task automatic test_random();
+    int frames = (num_cells > SMALL_CELLS) ? 600 : 400;
+    set_writer(0, frames, 1, frame_cells, 0, 20, 30);
+    rd_en_pct = 70;
+    run(300);
+    rd_class_mask = '0;  // let the pool fill for a while
+    run(500);
+    rd_class_mask = '1;
+    drain_and_check();
+  endtask
+
+  task automatic test_errors();
+    int frames = (num_cells > SMALL_CELLS) ? 500 : 400;
+    set_writer(0, frames, 1, frame_cells, 35, 10, 20);
+    rd_en_pct = 80;
+    run_until_written(2_000_000);
+    // longest frames back to back, all errored, while the reader runs
+    set_writer(0, 6, frame_cells, frame_cells, 100, 0, 0);
+    run_until_written(100_000);
+    set_writer(0, 30, 1, 2, 100, 0, 0);
+    run_until_written(100_000);
+    if (model.frames_scrapped == 0) fail("no errored frame was written");
+    drain_and_check();
+  endtask
+
+  task automatic test_two_writers();
+    int frames = (num_cells > SMALL_CELLS) ? 500 : 300;
+    set_writer(0, frames, 1, frame_cells, 15, 30, 40);
+    set_writer(1, frames, 1, frame_cells, 20, 20, 30);
+    rd_en_pct = 80;
+    drain_and_check();
+    if (model.wr1_appended == 0) fail("no writer-1 frame appended");
+  endtask
+
+  task automatic test_lock();
+    // Writer 0 holds class 3 through a slow frame while writer 1 offers class 3
+    for (int n = 0; n < 20; n++) begin
+      wr_fixed_class[0] = 3;
+      wr_fixed_class[1] = (n % 2) ? 3 : 4;
+      set_writer(0, 1, frame_cells, frame_cells, 0, 60, 0);
+      step();
+      set_writer(1, 2, 1, frame_cells, 20, 0, 0);
+      run_until_written(100_000);
+    end
+    if (wr1_lock_waits == 0) fail("writer 1 never waited on a class held by writer 0");
+    $display("writer-1 cycles held off by the class lock: %0d", wr1_lock_waits);
+    drain_and_check();
+  endtask
+
+  task automatic test_alternate();
+    // One-cell frames alternate between class 0 (never read) and class 1
+    // (read at once) until admission stops, then everything is read.
+    int stuck = 0;
+    int stored;
+    wr_fixed_class[0] = 0;
+    rd_class_mask     = 8'b0000_0010;
+    rd_en_pct         = 100;
+    rd_cmd_pct        = 100;
+    while (stuck < 200) begin
+      wr_fixed_class[0] = (wr_fixed_class[0] == 0) ? 1 : 0;
+      set_writer(0, 1, 1, 1, 0, 0, 0);
+      stuck = 0;
+      while (wr_frames_left[0] > 0 && stuck < 200) begin
+        step();
+        stuck++;
+      end
+      while (wr_busy[0]) step();
+    end
+    stored = model.held[0];
+    $display("class 0 cells stored when admission stopped: %0d of %0d", stored, num_cells);
+    if (stored < num_cells - NUM_CLASSES - 2 * frame_cells) begin
+      fail($sformatf("pool stopped at %0d class-0 cells", stored));
+    end
+    set_writer(0, 0, 1, 1, 0, 0, 0);
+    drain_and_check();
+  endtask
+
+  task automatic test_drain_rate();
+    // Small frames of class 0 are read back while class 1 jumbo frames arrive
+    // one beat a cycle. The read rate over the drain is measured.
+    int  frames = (num_cells > SMALL_CELLS) ? 900 : 8;
+    real rate;
+    wr_fixed_class[0] = 0;
+    wr_fixed_nbytes   = 0;
+    rd_class_mask     = '0;
+    set_writer(0, frames, 2, 2, 0, 0, 0);
+    run_until_written(100_000);
+    run(40);
+    wr_fixed_class[0] = 1;
+    set_writer(0, 12, frame_cells, frame_cells, 0, 0, 0);
+    rd_class_mask = 8'b0000_0001;
+    rd_en_pct     = 100;
+    rd_cmd_pct    = 100;
+    reset_rate();
+    while (model.frames_waiting(0) != 0 || model.pending_frames() > model.frames_waiting(1)) begin
+      step();
+    end
+    rate = read_rate();
+    $display("drain read rate with writes at one cell a cycle: %0.4f cells a cycle (%0d beats)",
+             rate, beats_seen);
+    if (rate < 1.0) fail($sformatf("read rate %0.4f below one cell a cycle", rate));
+    drain_and_check();
+  endtask
+
+  task automatic test_b2b();
+    // Back-to-back 2-cell frames on every class, written and read at once
+    real rate;
+    int  frames = (num_cells > SMALL_CELLS) ? 3000 : 600;
+    wr_fixed_nbytes = 0;
+    set_writer(0, frames, 2, 2, 0, 0, 0);
+    rd_en_pct  = 100;
+    rd_cmd_pct = 100;
+    run(200);
+    reset_rate();
+    run_until_written(100_000);
+    rate = read_rate();
+    $display("read rate with back-to-back 2-cell frames: %0.4f cells a cycle", rate);
+    if (rate < 0.702) fail($sformatf("read rate %0.4f below 0.702", rate));
+    drain_and_check();
+  endtask
+
+  task automatic test_pressure();
+    // Short frames from both writers back to back while the reader runs
+    // flat out, so bank collisions and write-queue waits are frequent.
+    int frames = (num_cells > SMALL_CELLS) ? 4000 : 2000;
+    set_writer(0, frames, 1, 2, 10, 0, 0);
+    if (pool != POOL_A) set_writer(1, frames, 1, 3, 10, 0, 0);
+    rd_en_pct  = 100;
+    rd_cmd_pct = 100;
+    drain_and_check();
+  endtask
+
+  task automatic test_reset();
+    frame_t first;
+    set_writer(0, 100000, 1, frame_cells, 10, 10, 10);
+    if (pool != POOL_A) set_writer(1, 100000, 1, frame_cells, 10, 10, 10);
+    rd_en_pct = 70;
+    run(urange(500, 1500));
+    set_writer(0, 0, 1, 1, 0, 0, 0);
+    set_writer(1, 0, 1, 1, 0, 0, 0);
+    do_reset(3);
+    // a frame on writer 0 in the first cycle after reset
+    if (int'(free_cells) != num_cells - NUM_CLASSES) fail("free cells after reset");
+    wr_fixed_class[0] = urange(0, NUM_CLASSES - 1);
+    set_writer(0, 1, frame_cells, frame_cells, 0, 0, 0);
+    rd_class_mask = '0;
+    run_until_written(1000);
+    run(20);
+    check_idle();
+    wr_fixed_class[0] = -1;
+    set_writer(0, 200, 1, frame_cells, 10, 10, 10);
+    if (pool != POOL_A) set_writer(1, 200, 1, frame_cells, 10, 10, 10);
+    rd_class_mask = '1;
+    drain_and_check();
+  endtask
+
+  task automatic test_resv();
+    // o_avail_cells follows writer events AVAIL_LAT cycles late, and exactly
+    // once the pool is quiet
+    rd_class_mask = '0;
+    run(5);
+    avail_check = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      ext_resv = CELL_CNT_W'(urange(0, num_cells / 4));
+      run(4);
+    end
+    ext_resv = '0;
+    set_writer(0, (num_cells == SMALL_CELLS) ? 2 : 30, 1, frame_cells, 0, 70, 50);
+    run_until_written(100_000);
+    run(4);
+    check_idle();
+    // mid-frame pause
+    wr_fixed_class[0] = 2;
+    set_writer(0, 1, frame_cells, frame_cells, 0, 0, 0);
+    repeat (frame_cells / 2) step();
+    wr_gap_pct[0] = 100;
+    run(6);
+    check_idle();
+    wr_gap_pct[0] = 0;
+    run_until_written(1000);
+    avail_check = 1'b0;
+    rd_class_mask = '1;
+    drain_and_check();
+  endtask
+
+  // MAIN
+  initial begin
+    string pool_name;
+    int    seed;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic_a";
+    if (!$value$plusargs("POOL=%s", pool_name)) pool_name = "A";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400_000;
+    trace = $test$plusargs("TRACE");
+    void'($urandom(seed));
+    pool        = (pool_name == "B") ? POOL_B : ((pool_name == "S") ? POOL_S : POOL_A);
+    num_cells   = (pool == POOL_S) ? SMALL_CELLS : POOL_CELLS;
+    frame_cells = (pool == POOL_S) ? SMALL_FRAME_CELLS : MAX_FRAME_CELLS;
+    model       = new(num_cells, frame_cells);
+    $display("test %s pool %s seed %0d", test_name, pool_name, seed);
+
+    cycle            = 0;
+    next_id          = 1;
+    wr_on            = '{0, 0};
+    wr_frames_left   = '{0, 0};
+    wr_fixed_class   = '{-1, -1};
+    wr_fixed_nbytes  = -1;
+    wr_class_mask    = '{'1, '1};
+    rd_class_mask    = '1;
+    rd_en_pct        = 100;
+    rd_cmd_pct       = 50;
+    avail_check      = 1'b0;
+    wr1_lock_waits   = 0;
+    last_progress    = 0;
+    rd_en            = 1'b0;
+    wr0_beat         = '0;
+    wr1_beat         = '0;
+    deq_class        = '0;
+    reset_rate();
+    clear_state();
+
+    wr1_taken        = 1'b0;
+    deq_taken        = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+
+    if (test_name.substr(0, 4) == "basic") test_basic();
+    else if (test_name.substr(0, 5) == "random") test_random();
+    else if (test_name.substr(0, 5) == "errors") test_errors();
+    else if (test_name.substr(0, 10) == "two_writers") test_two_writers();
+    else if (test_name.substr(0, 3) == "lock") test_lock();
+    else if (test_name.substr(0, 8) == "alternate") test_alternate();
+    else if (test_name.substr(0, 9) == "drain_rate") test_drain_rate();
+    else if (test_name.substr(0, 2) == "b2b") test_b2b();
+    else if (test_name.substr(0, 7) == "pressure") test_pressure();
+    else if (test_name.substr(0, 4) == "reset") test_reset();
+    else if (test_name.substr(0, 3) == "resv") test_resv();
+    else fail({"unknown test ", test_name});
+
+    $display("frames written %0d, errored and released %0d, read %0d, cells read %0d",
+             model.frames_written, model.frames_scrapped, model.frames_read, model.cells_read);
+    if (model.frames_read == 0) fail("no frame was read");
+    if (!failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

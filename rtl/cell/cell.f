@@ -1,0 +1,8 @@
+rtl/common/gtm_pkg.sv
+rtl/common/gtm_ram_sp.sv
+rtl/common/gtm_fifo.sv
+rtl/cell/gtm_cell_alloc.sv
+rtl/cell/gtm_cell_scrap.sv
+rtl/cell/gtm_cell_bank.sv
+rtl/cell/gtm_cell_reader.sv
+rtl/cell/gtm_cell.sv
