@@ -1,10 +1,14 @@
 // Spill and refill engine between pool B and the HBM rings.
 module gtm_spill
   import gtm_pkg::*;
+  import gtm_spill_pkg::*;
 (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
+  // The shares, reserve and enable fields belong to adm_s2l
+  /* verilator lint_off UNUSEDSIGNAL */
   input  gtm_spill_cfg_t                         i_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NUM_CLASSES-1:0]                 i_spill_mode,
 
   // FROM ADMISSION (never waits)
@@ -58,5 +62,672 @@ module gtm_spill
   output logic                                   o_clk_en,
   output gtm_spill_evt_t                         o_evt
 );
+
+  localparam int STAGE_WORDS = 256;
+  localparam int STAGE_PTR_W = $clog2(STAGE_WORDS) + 1;
+
+  // CLOCK GATE
+  // The enable is forced high in reset so the synchronous reset reaches every
+  // gated flop.
+  logic gclk;
+  logic busy;
+  logic clk_en;
+
+  assign clk_en = !i_rst_n || (|i_spill_mode) || i_in_valid || busy;
+
+  gtm_clk_gate u_clk_gate (
+    .i_clk     (i_clk),
+    .i_en      (clk_en),
+    .i_test_en (1'b0),
+    .o_clk     (gclk)
+  );
+
+  assign o_clk_en = clk_en;
+
+  // STAGING
+  logic                        head_valid;
+  logic [CLASS_W-1:0]          head_cls;
+  logic [LEN_W-1:0]            head_len;
+  logic                        head_pop;
+  logic                        beat_valid;
+  logic [DATA_W-1:0]           beat_data;
+  logic                        beat_ready;
+  logic [NUM_CLASSES-1:0]      class_waiting;
+  logic [STAGE_PTR_W-1:0]      free_words;
+  logic                        stage_busy;
+  logic                        stage_room;
+
+  gtm_spill_stage #(
+    .WORDS (STAGE_WORDS)
+  ) u_stage (
+    .i_clk           (gclk),
+    .i_rst_n         (i_rst_n),
+    .i_in_valid      (i_in_valid),
+    .i_in_beat       (i_in_beat),
+    .o_room          (stage_room),
+    .o_head_valid    (head_valid),
+    .o_head_cls      (head_cls),
+    .o_head_len      (head_len),
+    .i_head_pop      (head_pop),
+    .o_beat_valid    (beat_valid),
+    .o_beat_data     (beat_data),
+    .i_beat_ready    (beat_ready),
+    .o_class_waiting (class_waiting),
+    .o_free_words    (free_words),
+    .o_busy          (stage_busy)
+  );
+
+  assign o_room = stage_room && i_rst_n;
+
+  // RING STATE OF EACH CLASS
+  gtm_spill_pos_t [NUM_CLASSES-1:0]     pend;
+  gtm_spill_pos_t [NUM_CLASSES-1:0]     commit;
+  gtm_spill_pos_t [NUM_CLASSES-1:0]     rpos;
+  logic [NUM_CLASSES-1:0]               dirty;
+  logic [NUM_CLASSES-1:0]               inflight;
+  logic [NUM_CLASSES-1:0]               outstanding;
+  logic [NUM_CLASSES-1:0]               open;
+  logic [NUM_CLASSES-1:0]               refill_held;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]  class_room;
+  logic [NUM_CLASSES-1:0]               caught_up_r;
+  logic [NUM_CLASSES-1:0]               closing_r;
+  logic [NUM_CLASSES-1:0]               read_caught_r;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      caught_up_r   <= '1;
+      closing_r     <= '0;
+      read_caught_r <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        caught_up_r[c]   <= (rpos[c] == pend[c]) && !outstanding[c] && !open[c]
+                            && !inflight[c] && !dirty[c];
+        closing_r[c]     <= !refill_held[c]
+                            && ((commit[c].blk - rpos[c].blk) <= BLK_W'(1));
+        read_caught_r[c] <= (rpos[c] == commit[c]) && !inflight[c];
+      end
+    end
+  end
+
+  // PACKER
+  logic                   seg_valid;
+  logic [SEG_IDX_W-1:0]   seg_idx;
+  logic                   seg_none;
+  logic                   seg_take;
+  logic                   link_valid;
+  logic [SEG_IDX_W-1:0]   link_from;
+  logic [SEG_IDX_W-1:0]   link_to;
+  logic                   first_valid;
+  logic [CLASS_W-1:0]     first_cls;
+  logic                   emit_valid;
+  gtm_spill_emit_t        emit;
+  logic                   emit_ready;
+  logic                   row_read_valid;
+  logic [CLASS_W-1:0]     row_read_cls;
+  logic [1:0]             row_read_row;
+  logic                   bs_re;
+  logic [CLASS_W+1:0]     bs_raddr;
+  logic [DATA_W-1:0]      bs_rdata;
+  logic                   drain_valid;
+  gtm_beat_t              drain_beat;
+  logic                   drain_ready;
+  logic                   drain_resv_valid;
+  logic [CLASS_W-1:0]     drain_resv_cls;
+  logic [7:0]             drain_resv_cells;
+  gtm_frame_evt_t         seg_drop;
+  logic                   seg_drop_ready;
+  logic                   pack_busy;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] pack_wblk;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] pack_map;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] pack_prev_map;
+
+  gtm_spill_pack #(
+    .STAGE_PTR_W (STAGE_PTR_W)
+  ) u_pack (
+    .i_clk              (gclk),
+    .i_rst_n            (i_rst_n),
+    .i_flush_cycles     (i_cfg.flush_cycles),
+    .i_head_valid       (head_valid),
+    .i_head_cls         (head_cls),
+    .i_head_len         (head_len),
+    .o_head_pop         (head_pop),
+    .i_beat_valid       (beat_valid),
+    .i_beat_data        (beat_data),
+    .o_beat_ready       (beat_ready),
+    .i_class_waiting    (class_waiting),
+    .i_free_words       (free_words),
+    .i_caught_up        (caught_up_r),
+    .i_closing          (closing_r),
+    .i_read_caught      (read_caught_r),
+    .i_class_room       (class_room),
+    .i_pb_avail         (i_pb_avail),
+    .o_pend             (pend),
+    .o_dirty            (dirty),
+    .o_wblk             (pack_wblk),
+    .o_map              (pack_map),
+    .o_prev_map         (pack_prev_map),
+    .i_seg_valid        (seg_valid),
+    .i_seg_idx          (seg_idx),
+    .i_seg_none         (seg_none),
+    .o_seg_take         (seg_take),
+    .o_link_valid       (link_valid),
+    .o_link_from        (link_from),
+    .o_link_to          (link_to),
+    .o_first_valid      (first_valid),
+    .o_first_cls        (first_cls),
+    .o_emit_valid       (emit_valid),
+    .o_emit             (emit),
+    .i_emit_ready       (emit_ready),
+    .i_row_read_valid   (row_read_valid),
+    .i_row_read_cls     (row_read_cls),
+    .i_row_read_row     (row_read_row),
+    .i_bs_re            (bs_re),
+    .i_bs_raddr         (bs_raddr),
+    .o_bs_rdata         (bs_rdata),
+    .o_drain_valid      (drain_valid),
+    .o_drain_beat       (drain_beat),
+    .i_drain_ready      (drain_ready),
+    .o_drain_resv_valid (drain_resv_valid),
+    .o_drain_resv_cls   (drain_resv_cls),
+    .o_drain_resv_cells (drain_resv_cells),
+    .o_drop             (seg_drop),
+    .i_drop_ready       (seg_drop_ready),
+    .o_busy             (pack_busy)
+  );
+
+  // SEGMENTS
+  logic                   look_valid;
+  logic [SEG_IDX_W-1:0]   look_seg;
+  logic                   look_done;
+  logic [SEG_IDX_W-1:0]   look_next;
+  logic                   seg_free;
+  logic [SEG_IDX_W-1:0]   seg_free_idx;
+  logic                   seg_consumed;
+  logic [SEG_IDX_W-1:0]   seg_consumed_idx;
+  logic                   seg_passed;
+  logic [CLASS_W-1:0]     seg_passed_cls;
+  logic [SEG_IDX_W-1:0]   seg_passed_idx;
+  logic                   seg_busy;
+
+  gtm_spill_seg u_seg (
+    .i_clk        (gclk),
+    .i_rst_n      (i_rst_n),
+    .i_seg_count  (i_cfg.seg_count),
+    .o_valid      (seg_valid),
+    .o_idx        (seg_idx),
+    .o_none       (seg_none),
+    .i_take       (seg_take),
+    .i_link_valid (link_valid),
+    .i_link_from  (link_from),
+    .i_link_to    (link_to),
+    .i_look_valid (look_valid),
+    .i_look_seg   (look_seg),
+    .o_look_done  (look_done),
+    .o_look_next  (look_next),
+    .i_free_valid (seg_free),
+    .i_free_seg   (seg_free_idx),
+    .o_used       (o_seg_used),
+    .o_busy       (seg_busy)
+  );
+
+  // WRITES
+  logic [FAIL_ENTRIES-1:0]              fail_valid;
+  logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] fail_cls;
+  logic [FAIL_ENTRIES-1:0][BLK_W-1:0]   fail_blk;
+  logic [FAIL_ENTRIES-1:0][LANE_W:0]    fail_end;
+  logic [FAIL_ENTRIES-1:0]              fail_clear;
+  logic [NUM_CLASSES-1:0]               range_valid;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0]    range_lo;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0]    range_hi;
+  logic [NUM_CLASSES-1:0][LANE_W:0]     range_end;
+  logic [NUM_CLASSES-1:0]               range_clear;
+  logic                                 wr_err;
+  logic                                 wr_busy;
+  logic                                 awvalid;
+  logic                                 wvalid;
+  logic                                 bready;
+
+  gtm_spill_wr u_wr (
+    .i_clk            (gclk),
+    .i_rst_n          (i_rst_n),
+    .i_hbm_base       (i_cfg.hbm_base),
+    .i_emit_valid     (emit_valid),
+    .i_emit           (emit),
+    .o_emit_ready     (emit_ready),
+    .o_row_read_valid (row_read_valid),
+    .o_row_read_cls   (row_read_cls),
+    .o_row_read_row   (row_read_row),
+    .o_bs_re          (bs_re),
+    .o_bs_raddr       (bs_raddr),
+    .i_bs_rdata       (bs_rdata),
+    .o_awvalid        (awvalid),
+    .i_awready        (i_hbm_awready),
+    .o_awaddr         (o_hbm_awaddr),
+    .o_wvalid         (wvalid),
+    .i_wready         (i_hbm_wready),
+    .o_wdata          (o_hbm_wdata),
+    .o_wlast          (o_hbm_wlast),
+    .i_bvalid         (i_hbm_bvalid),
+    .o_bready         (bready),
+    .i_bresp          (i_hbm_bresp),
+    .o_commit         (commit),
+    .o_inflight       (inflight),
+    .o_fail_valid     (fail_valid),
+    .o_fail_cls       (fail_cls),
+    .o_fail_blk       (fail_blk),
+    .o_fail_end       (fail_end),
+    .i_fail_clear     (fail_clear),
+    .o_range_valid    (range_valid),
+    .o_range_lo       (range_lo),
+    .o_range_hi       (range_hi),
+    .o_range_end      (range_end),
+    .i_range_clear    (range_clear),
+    .o_wr_err         (wr_err),
+    .o_busy           (wr_busy)
+  );
+
+  assign o_hbm_awvalid = awvalid && i_rst_n;
+  assign o_hbm_wvalid  = wvalid && i_rst_n;
+  assign o_hbm_bready  = bready && i_rst_n;
+  assign o_hbm_awid    = '0;
+  assign o_hbm_awlen   = 8'(HBM_BURST_BEATS - 1);
+  assign o_hbm_awsize  = 3'd6;
+  assign o_hbm_awburst = 2'b01;
+  assign o_hbm_wstrb   = '1;
+
+  // REFILL
+  logic                   tag_valid;
+  logic [HBM_ID_W-1:0]    tag;
+  logic                   issue;
+  gtm_spill_tag_t         issue_info;
+  logic                   tag_done;
+  logic [CLASS_W-1:0]     tag_done_cls;
+  logic [3:0]             tag_done_cells;
+  logic                   cell_written;
+  logic                   rd_busy;
+  logic                   arvalid;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] refill_cells;
+
+  assign refill_cells = i_cfg.refill_cells;
+
+  gtm_spill_rd u_rd (
+    .i_clk              (gclk),
+    .i_rst_n            (i_rst_n),
+    .i_hbm_base         (i_cfg.hbm_base),
+    .i_refill_cells     (refill_cells),
+    .i_commit           (commit),
+    .i_first_valid      (first_valid),
+    .i_first_cls        (first_cls),
+    .i_first_seg        (seg_idx),
+    .o_rpos             (rpos),
+    .o_outstanding      (outstanding),
+    .i_active           (~caught_up_r),
+    .o_look_valid       (look_valid),
+    .o_look_seg         (look_seg),
+    .i_look_done        (look_done),
+    .i_look_next        (look_next),
+    .o_passed_valid     (seg_passed),
+    .o_passed_cls       (seg_passed_cls),
+    .o_passed_seg       (seg_passed_idx),
+    .i_tag_valid        (tag_valid),
+    .i_tag              (tag),
+    .o_issue            (issue),
+    .o_issue_info       (issue_info),
+    .i_tag_done         (tag_done),
+    .i_tag_done_cls     (tag_done_cls),
+    .i_tag_done_cells   (tag_done_cells),
+    .o_arvalid          (arvalid),
+    .i_arready          (i_hbm_arready),
+    .o_arid             (o_hbm_arid),
+    .o_araddr           (o_hbm_araddr),
+    .i_pb_avail         (i_pb_avail),
+    .i_pb_class_cells   (i_pb_class_cells),
+    .i_drain_resv_valid (drain_resv_valid),
+    .i_drain_resv_cls   (drain_resv_cls),
+    .i_drain_resv_cells (drain_resv_cells),
+    .i_cell_written     (cell_written),
+    .i_cell_written_cls (o_pb_beat.cls),
+    .o_pb_resv          (o_pb_resv),
+    .o_class_room       (class_room),
+    .o_refill_held      (refill_held),
+    .o_busy             (rd_busy)
+  );
+
+  assign o_hbm_arvalid = arvalid && i_rst_n;
+  assign o_hbm_arlen   = 8'(HBM_BURST_BEATS - 1);
+  assign o_hbm_arsize  = 3'd6;
+  assign o_hbm_arburst = 2'b01;
+
+  // TRACKER
+  logic [NUM_CLASSES-1:0]      head_ready;
+  logic [NUM_CLASSES-1:0]      head_bad;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] head_blk;
+  logic [NUM_CLASSES-1:0]      has_next;
+  logic [NUM_CLASSES-1:0]      next_wait;
+  logic [NUM_CLASSES-1:0]      next_map_valid;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] next_map;
+  logic [NUM_CLASSES-1:0]      second_ok;
+  logic                        load_second;
+  logic                        load;
+  logic [CLASS_W-1:0]          load_cls;
+  logic                        burst_valid;
+  logic [ROWS*DATA_W-1:0]      burst;
+  gtm_spill_tag_t              burst_info;
+  logic                        burst_rerr;
+  logic                        rd_err;
+  logic                        trk_busy;
+  logic                        rready;
+
+  gtm_spill_trk u_trk (
+    .i_clk         (gclk),
+    .i_rst_n       (i_rst_n),
+    .o_tag_valid   (tag_valid),
+    .o_tag         (tag),
+    .i_issue       (issue),
+    .i_issue_info  (issue_info),
+    .i_rvalid      (i_hbm_rvalid),
+    .o_rready      (rready),
+    .i_rid         (i_hbm_rid),
+    .i_rdata       (i_hbm_rdata),
+    .i_rresp       (i_hbm_rresp),
+    .i_rlast       (i_hbm_rlast),
+    .o_head_ready  (head_ready),
+    .o_head_bad       (head_bad),
+    .o_head_blk       (head_blk),
+    .o_has_next       (has_next),
+    .o_next_wait      (next_wait),
+    .o_next_map_valid (next_map_valid),
+    .o_next_map       (next_map),
+    .o_second_ok      (second_ok),
+    .i_load_second    (load_second),
+    .i_load        (load),
+    .i_load_cls    (load_cls),
+    .o_burst_valid (burst_valid),
+    .o_burst       (burst),
+    .o_burst_info  (burst_info),
+    .o_burst_rerr  (burst_rerr),
+    .i_done        (tag_done),
+    .i_done_cls    (tag_done_cls),
+    .o_rd_err      (rd_err),
+    .o_busy        (trk_busy)
+  );
+
+  assign o_hbm_rready = rready && i_rst_n;
+
+  // UNPACKER
+  logic              cell_valid;
+  gtm_beat_t         unpack_cell;
+  logic              cell_ready;
+  logic              skip_valid;
+  logic [CLASS_W-1:0] skip_cls;
+  logic [LANE_W:0]   skip_lanes;
+  gtm_frame_evt_t    hbm_err;
+  gtm_frame_evt_t    lost;
+  logic              unpack_busy;
+
+  gtm_spill_unpack u_unpack (
+    .i_clk          (gclk),
+    .i_rst_n        (i_rst_n),
+    .i_head_ready   (head_ready),
+    .i_head_bad       (head_bad),
+    .i_head_blk       (head_blk),
+    .i_has_next       (has_next),
+    .i_next_wait      (next_wait),
+    .i_next_map_valid (next_map_valid),
+    .i_next_map       (next_map),
+    .i_second_ok      (second_ok),
+    .o_load_second    (load_second),
+    .i_wblk           (pack_wblk),
+    .i_map            (pack_map),
+    .i_prev_map       (pack_prev_map),
+    .o_load         (load),
+    .o_load_cls     (load_cls),
+    .i_burst_valid  (burst_valid),
+    .i_burst        (burst),
+    .i_burst_info   (burst_info),
+    .i_burst_rerr   (burst_rerr),
+    .o_done         (tag_done),
+    .o_done_cls     (tag_done_cls),
+    .o_done_cells   (tag_done_cells),
+    .i_fail_valid   (fail_valid),
+    .i_fail_cls     (fail_cls),
+    .i_fail_blk     (fail_blk),
+    .i_fail_end     (fail_end),
+    .o_fail_clear   (fail_clear),
+    .i_range_valid  (range_valid),
+    .i_range_lo     (range_lo),
+    .i_range_hi     (range_hi),
+    .i_range_end    (range_end),
+    .o_range_clear  (range_clear),
+    .o_cell_valid   (cell_valid),
+    .o_cell         (unpack_cell),
+    .i_cell_ready   (cell_ready),
+    .o_seg_free     (seg_consumed),
+    .o_seg_free_idx (seg_consumed_idx),
+    .o_skip_valid   (skip_valid),
+    .o_skip_cls     (skip_cls),
+    .o_skip_lanes   (skip_lanes),
+    .o_hbm_err      (hbm_err),
+    .o_lost         (lost),
+    .o_open         (open),
+    .o_busy         (unpack_busy)
+  );
+
+  // SEGMENT RELEASE
+  // A segment is freed once its last block is unpacked and the reads have
+  // looked up its successor. Until then the class may still write its
+  // successor link, which must not land in a segment another class owns.
+  logic [NUM_CLASSES-1:0]                  consumed_r;
+  logic [NUM_CLASSES-1:0]                  passed_r;
+  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0]   release_seg_r;
+  logic [NUM_CLASSES-1:0]                  release_r;
+  logic [NUM_CLASSES-1:0]                  consumed_nxt;
+  logic [NUM_CLASSES-1:0]                  passed_nxt;
+  logic [CLASS_W-1:0]                      release_pick;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      consumed_nxt[c] = consumed_r[c] || (seg_consumed && tag_done_cls == CLASS_W'(c));
+      passed_nxt[c]   = passed_r[c] || (seg_passed && seg_passed_cls == CLASS_W'(c));
+    end
+    release_pick = '0;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      if (release_r[c]) begin
+        release_pick = CLASS_W'(c);
+      end
+    end
+  end
+
+  assign seg_free     = |release_r;
+  assign seg_free_idx = release_seg_r[release_pick];
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      consumed_r <= '0;
+      passed_r   <= '0;
+      release_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (consumed_nxt[c] && passed_nxt[c]) begin
+          consumed_r[c] <= 1'b0;
+          passed_r[c]   <= 1'b0;
+          release_r[c]  <= 1'b1;
+        end else begin
+          consumed_r[c] <= consumed_nxt[c];
+          passed_r[c]   <= passed_nxt[c];
+          if (seg_free && release_pick == CLASS_W'(c)) begin
+            release_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (seg_consumed && tag_done_cls == CLASS_W'(c)) begin
+        release_seg_r[c] <= seg_consumed_idx;
+      end else if (seg_passed && seg_passed_cls == CLASS_W'(c)) begin
+        release_seg_r[c] <= seg_passed_idx;
+      end
+    end
+  end
+
+  // WRITER 1
+  // A source offered and not yet taken stays selected, so the beat is stable.
+  logic  offer_hold_r;
+  logic  offer_drain_r;
+  logic  prefer_drain_r;
+  logic  sel_drain;
+
+  always_comb begin
+    if (offer_hold_r) begin
+      sel_drain = offer_drain_r;
+    end else if (cell_valid && drain_valid) begin
+      sel_drain = prefer_drain_r;
+    end else begin
+      sel_drain = drain_valid;
+    end
+  end
+
+  assign o_pb_valid   = (sel_drain ? drain_valid : cell_valid) && i_rst_n;
+  assign o_pb_beat    = sel_drain ? drain_beat : unpack_cell;
+  assign cell_ready   = !sel_drain && i_pb_ready;
+  assign drain_ready  = sel_drain && i_pb_ready;
+  assign cell_written = o_pb_valid && i_pb_ready;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      offer_hold_r   <= 1'b0;
+      offer_drain_r  <= 1'b0;
+      prefer_drain_r <= 1'b0;
+    end else begin
+      offer_hold_r  <= o_pb_valid && !i_pb_ready;
+      offer_drain_r <= sel_drain;
+      if (cell_written) begin
+        prefer_drain_r <= !sel_drain;
+      end
+    end
+  end
+
+  // DROP RETURNS
+  logic                        seg_ret_valid;
+  logic [CLASS_W+LEN_W-1:0]    seg_ret_data;
+  logic                        seg_ret_pop;
+  // Fill level of a FIFO sized so that it is never needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0]                  seg_ret_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        skip_ret_valid;
+  logic [CLASS_W+LANE_W:0]     skip_ret_data;
+  logic                        skip_ret_pop;
+  logic                        skip_ret_ready;
+  // Fill level of a FIFO sized so that it is never needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0]                  skip_ret_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gtm_fifo #(
+    .WIDTH (CLASS_W + LEN_W),
+    .DEPTH (4)
+  ) u_seg_ret (
+    .i_clk        (gclk),
+    .i_rst_n      (i_rst_n),
+    .i_push_valid (seg_drop.valid),
+    .o_push_ready (seg_drop_ready),
+    .i_push_data  ({seg_drop.cls, seg_drop.bytes}),
+    .o_pop_valid  (seg_ret_valid),
+    .i_pop_ready  (seg_ret_pop),
+    .o_pop_data   (seg_ret_data),
+    .o_count      (seg_ret_count)
+  );
+
+  gtm_fifo #(
+    .WIDTH      (CLASS_W + LANE_W + 1),
+    .DEPTH      (4),
+    .NEVER_FULL (1'b1)
+  ) u_skip_ret (
+    .i_clk        (gclk),
+    .i_rst_n      (i_rst_n),
+    .i_push_valid (skip_valid),
+    .o_push_ready (skip_ret_ready),
+    .i_push_data  ({skip_cls, skip_lanes}),
+    .o_pop_valid  (skip_ret_valid),
+    .i_pop_ready  (skip_ret_pop),
+    .o_pop_data   (skip_ret_data),
+    .o_count      (skip_ret_count)
+  );
+
+  // CHARGE RETURN (UNGATED)
+  // Appends go first. A queued drop is popped only in a cycle without an
+  // append, and the queue keeps the gated clock running until it is empty.
+  assign seg_ret_pop  = !i_pb_append.valid && seg_ret_valid;
+  assign skip_ret_pop = !i_pb_append.valid && !seg_ret_valid && skip_ret_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ret <= '0;
+    end else begin
+      o_ret <= '0;
+      if (i_pb_append.valid) begin
+        o_ret.valid  <= 1'b1;
+        o_ret.cls    <= i_pb_append.cls;
+        o_ret.charge <= BYTE_CNT_W'(record_bytes(i_pb_append.bytes));
+      end else if (seg_ret_valid) begin
+        o_ret.valid  <= 1'b1;
+        o_ret.cls    <= seg_ret_data[LEN_W+:CLASS_W];
+        o_ret.charge <= BYTE_CNT_W'(record_bytes(seg_ret_data[LEN_W-1:0]));
+        o_ret.drop   <= 1'b1;
+      end else if (skip_ret_valid) begin
+        o_ret.valid  <= 1'b1;
+        o_ret.cls    <= skip_ret_data[LANE_W+1+:CLASS_W];
+        o_ret.charge <= BYTE_CNT_W'(skip_ret_data[LANE_W:0]) << 3;
+        o_ret.drop   <= 1'b1;
+      end
+    end
+  end
+
+  // EVENTS (UNGATED)
+  gtm_spill_evt_t evt;
+
+  always_comb begin
+    evt          = '0;
+    evt.refilled = i_pb_append;
+    evt.hbm_err  = hbm_err;
+    evt.lost     = lost;
+    evt.seg_drop = seg_drop;
+    evt.wr_err   = wr_err;
+    evt.rd_err   = rd_err;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evt <= '0;
+    end else begin
+      o_evt <= evt;
+    end
+  end
+
+  assign busy = stage_busy || pack_busy || seg_busy || wr_busy || rd_busy || trk_busy
+                || unpack_busy || (|consumed_r) || (|passed_r) || (|release_r) || seg_ret_valid || skip_ret_valid || (|inflight)
+                || (~&caught_up_r);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_pb_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pb_valid && !i_pb_ready |=> o_pb_valid && $stable(o_pb_beat))
+  else $error("gtm_spill: writer 1 beat changed while waiting");
+  a_skip_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skip_valid |-> skip_ret_ready);
+  a_gated_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !clk_en |-> !o_pb_valid && !o_hbm_awvalid && !o_hbm_wvalid && !o_hbm_arvalid)
+  else $error("gtm_spill: interface active with the clock gated");
+  a_write_bursts: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hbm_awvalid |-> o_hbm_awaddr[7:0] == '0);
+  a_release_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seg_consumed && seg_passed && seg_passed_cls == tag_done_cls |-> seg_consumed_idx == seg_passed_idx);
+  a_bid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hbm_bvalid |-> i_hbm_bid == '0);
+`endif
 
 endmodule

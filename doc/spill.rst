@@ -1,0 +1,398 @@
+Deep path (spill unit)
+----------------------
+
+The spill unit takes frames of spilling classes from ``adm_s2l``, packs them
+into per-class rings of 256-byte blocks in HBM, reads the rings back and
+appends their frames to pool B through writer 1. Each class's ring is a chain
+of 64 KiB segments taken from one free list. Frames of one class leave the unit
+in the order they entered it. Frames of different classes may interleave on
+every interface, including writer 1, where cells of different classes can
+alternate while the frames of one class never do.
+
+The unit is built from these parts (``rtl/spill``):
+
+- staging, a store-and-forward FIFO that drops errored frames
+  (``gtm_spill_stage``);
+- the packer, which dispatches staged frames, turns them into records and
+  records into blocks, and keeps one partial block per class in a block store
+  (``gtm_spill_pack``);
+- the segment manager, with the free list and the successor table
+  (``gtm_spill_seg``);
+- the write engine, with AXI writes, commit and the failed-write list
+  (``gtm_spill_wr``);
+- the refill engine, with AXI reads and pool B reservations
+  (``gtm_spill_rd``);
+- the tracker, with 64 tags, the landing buffer and the per-class release
+  order (``gtm_spill_trk``);
+- the unpacker, which turns blocks back into cells (``gtm_spill_unpack``).
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A frame enters staging beat by beat. A frame with ``err`` set at ``eof`` is
+discarded there and leaves no trace (no record, no charge return, no event).
+A good frame is offered to the packer once its ``eof`` beat is stored, so
+frames are handled whole, in the order their ``eof`` arrived.
+
+For each staged frame the packer decides one of:
+
+- drain-through, when the class's ring is caught up (see below);
+- a wait in staging, when the class is about to catch up;
+- a drop, when the record needs a new segment and none is free;
+- otherwise a record appended to the class's partial block.
+
+A record is an 8-byte record header followed by the frame's bytes, padded with
+zero bytes to a multiple of 8. Records of one class are packed end to end
+through lanes 1 to 31 of the class's blocks (a lane is 8 bytes), so a record
+can cross any number of block and segment boundaries. A record takes
+``record_bytes(len)`` = ``8 + roundup8(len)`` bytes, which is exactly the
+charge ``adm_s2l`` counts for it.
+
+A block is written to HBM when its last lane is filled, as one 256-byte burst.
+The class's committed pointer moves when the burst's ``BRESP`` returns, to the
+end of the last record that ends in that block or before it. Refill never reads
+past the committed pointer.
+
+Refill reads a class's blocks in ring order, up to the committed pointer, and
+the unpacker delivers every record of the class in order as a frame on pool B
+writer 1, with the class, the length from the record header and ``err`` clear,
+unless a read error touched it.
+
+Charge return
+~~~~~~~~~~~~~
+
+``o_ret`` carries one return for every frame appended through writer 1 and
+for every drop. It is registered on the ungated clock.
+
+- Append: one cycle after ``i_pb_append`` pulses, ``o_ret`` returns
+  ``record_bytes(i_pb_append.bytes)`` for ``i_pb_append.cls`` with ``drop``
+  clear. This covers refilled frames, frames delivered with ``err`` set and
+  drain-through frames.
+- Segment drop: ``record_bytes(len)`` with ``drop`` set, once per dropped
+  frame.
+- Skipped lanes: the number of skipped lanes times 8 with ``drop`` set, once
+  for every burst in which lanes were skipped (see read errors).
+
+An append always goes first. A drop return waits in a queue for a cycle without
+an append. Once a class is caught up, the charges returned for it equal the
+charges sent to the unit for its good frames.
+
+HBM format
+~~~~~~~~~~
+
+Addresses and segments
+  Segment ``s`` (0 to ``seg_count`` − 1) covers ``hbm_base + s × 65,536`` to
+  the next 64 KiB. Block ``b`` (0 to 255) of a segment is at
+  ``hbm_base + s × 65,536 + b × 256``. After reset the free list hands out
+  segments 0, 1, 2 and so on in order, and once every segment has been used, in
+  the order they were freed. ``hbm_base`` and ``seg_count`` must not change
+  while any class holds a segment.
+
+Ring position
+  Each class counts its blocks from 0 after reset (its block number). Block
+  number ``n`` lies in the class's ``(n / 256)``-th segment of its chain, at
+  block ``n mod 256`` of that segment. A class takes its first segment with its
+  first record, and a new one when a record first needs a lane past block 255.
+  It keeps its newest segment even when its ring is empty, so every class that
+  has spilled holds one segment.
+
+Segment release
+  A segment returns to the free list when the unpacker has finished the last
+  lane of its block 255 and the refill engine has looked up its successor.
+  Until then the class may still write the successor link into the table entry
+  of that segment.
+
+Block layout
+  Lane 0 (bytes 0 to 7, ``wdata[63:0]`` of the first beat) is the block
+  header. Lanes 1 to 31 hold the record stream. Byte ``i`` of a lane is bits
+  ``8i+7:8i``.
+
+.. list-table:: Block header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 2:0
+     - class
+     - ring class
+   * - 10:3
+     - sequence
+     - block number mod 256
+   * - 15:11
+     - first
+     - lane (1 to 31) of the first record header in the block, 0 if none
+   * - 46:16
+     - previous map
+     - bit ``i`` − 1 set if a record header starts at lane ``i`` of the
+       class's previous block (0 for block number 0)
+   * - 63:47
+     - check
+     - ``h[16:0] ^ h[33:17] ^ {4'b0, h[46:34]} ^ 17'h15A5A``
+
+.. list-table:: Record header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 13:0
+     - length
+     - client bytes, 60 to 9,212
+   * - 16:14
+     - class
+     - ring class
+   * - 17
+     - error
+     - 0 (errored frames never reach HBM)
+   * - 47:18
+     - reserved
+     - 0
+   * - 63:48
+     - check
+     - ``h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3``
+
+A block header is good when its check matches and its class and sequence are
+the expected ones. A record header is good when its check matches, its class is
+the ring class and its length lies in 60 to 9,212. Lanes of a written block
+past its last record are unspecified. A flushed block's previous map and first
+field describe the records placed up to the flush.
+
+Bursts
+  Every write is ``AWID`` 0, ``AWLEN`` 3, ``AWSIZE`` 6, ``AWBURST`` INCR, all
+  ``WSTRB`` bits set, and always the whole 256-byte block. Every read is the
+  same shape with ``ARID`` set to a free tag (0 to 63). ``o_hbm_bready`` and
+  ``o_hbm_rready`` are high whenever ``i_rst_n`` is high.
+
+Flush and rewrite
+~~~~~~~~~~~~~~~~~
+
+A class's partial block holds records that are not yet in HBM. It is written
+out partly filled (a flush) in two cases:
+
+- the class has had no new record for ``flush_cycles`` cycles;
+- at once, when every committed lane of the class has been read, no write of
+  the class is in flight, and no frame of the class is waiting in staging
+  other than one held there for the ring to catch up.
+
+A flush writes the whole block as it stands, commits the records in it at its
+``BRESP`` and leaves the block in the block store. New records of the class
+keep filling it, and the block is written again, whole, when it fills or at the
+next flush. HBM can therefore see several writes of one block address, each
+agreeing with the previous one below its committed end. Refill reads such a
+block again and parses it only from where the previous read stopped.
+
+Refill
+~~~~~~
+
+A round robin over the classes with committed data that has not been read
+issues one read at a time, at most one every four cycles. A read covers the
+lanes of one block from the class's read position to the committed pointer or
+the block's end. A class is eligible only while all of these hold:
+
+- a tag is free (at most 64 reads are outstanding);
+- ``cells + resv < max(REFILL_CELLS[c], 152)``, where ``cells`` is
+  ``i_pb_class_cells[c]`` and ``resv`` the class's own outstanding
+  reservation;
+- the pool B rule: either the class is inside its guarantee
+  (``cells + resv + 8 ≤ 152``), or ``i_pb_avail ≥ 12``.
+
+Every read reserves ``BLOCK_CELLS`` = 8 cells, the most cells one block can
+complete. The reservation is released cell by cell as writer 1 takes the cells
+and the rest when the burst has been unpacked. ``o_pb_resv`` is, two cycles
+late, the sum over classes of the reservations of outstanding reads and of
+drain-through frames, plus the unused guarantee ``max(0, 152 − cells − resv)``
+of every class whose ring is not caught up. The four cells of margin in the
+pool B rule cover that delay and ``AVAIL_LAT``.
+
+Because reads reserve eight cells whatever they carry, one class can keep at
+most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. With the minimum of 152
+that is 19 reads, which does not cover a 500 ns read latency at 100 Gb/s for a
+single class. A class that must refill at line rate alone needs a
+``REFILL_CELLS`` of about 400 or more.
+
+Per-class guarantee
+  Each class whose ring is not caught up keeps 152 cells (``MAX_FRAME_CELLS``
+  plus one block) of pool B for its own refill. The effective refill limit is
+  ``max(REFILL_CELLS[c], 152)``, so 152 is the smallest value the register
+  block should accept. ``SPILL_CELLS[c]`` must lie above the effective refill
+  limit, because refill and drain-through fill pool B up to that limit, and a
+  class whose refilled cells reach its spill threshold enters spill mode again
+  at its next SOF. Paused classes therefore cannot take every free cell
+  and stall the refill of a class that is not paused. The guarantee holds only
+  if the cells are free when the class's ring first takes data.
+
+Tracker and unpacker
+~~~~~~~~~~~~~~~~~~~~
+
+Read data may return in any order across tags. Each class releases only its
+oldest outstanding burst, once all four beats have landed, and the unpacker
+takes released bursts round robin over classes. While it unpacks one burst it
+loads the next, which for the same class is the burst after the head, taken
+only when it landed without error and with a good header. It keeps a parse
+state and a partly filled cell per class, so it switches class at every burst.
+A tag is free again when its burst has been unpacked.
+
+Drain-through and leaving spill mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A class's ring is caught up when its read position equals the end of its last
+packed record, no read of the class is outstanding, no write of the class is
+pending, its partial block has no unwritten record and the unpacker holds no
+part of a frame of the class. A staged frame of a caught-up class goes straight
+from staging to writer 1 (drain-through) when
+``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
+``i_pb_avail ≥ ceil(len/64) + 4``. It reserves its cells while it is written,
+and its charge is returned at its append like any refilled frame. Otherwise
+the frame is packed and the class goes back to its ring.
+
+A staged frame of a class that is about to catch up waits at the head of
+staging instead of being packed. About to catch up means all of:
+
+- the class is not caught up, and at most one block lies between its read
+  position and its committed pointer;
+- its pool B cells plus 8 are below ``max(REFILL_CELLS[c], 152)``;
+- staging has at least 160 words free.
+
+The wait lasts at most ``HOLD_CYCLES`` = 1,024 cycles, after which the frame
+is packed. Frames of other classes behind it wait too. During the wait the
+partial block is flushed at once, its records are read back, and the frame then
+drains through. ``adm_s2l`` clears the spill bit at the first SOF of the class
+that finds the charges equal, which needs a gap before that SOF longer than the
+drain-through latency of the frame before it.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+     - Counted
+   * - Errored frame in staging
+     - Discarded, no charge return
+     - nothing
+   * - Record needs a segment and none is free
+     - Frame dropped, ``o_ret`` with ``drop``
+     - ``seg_drop``, one per frame
+   * - ``BRESP`` ``SLVERR`` or ``DECERR``
+     - Commit proceeds, block recorded as a failed write
+     - ``wr_err``
+   * - ``RRESP`` ``SLVERR`` or ``DECERR`` on any beat of a burst
+     - Block is bad
+     - ``rd_err``, one per burst
+   * - Block header fails, or block recorded as a failed write
+     - Block is bad
+     - nothing more
+   * - Record with a good header and a byte in a bad block
+     - Delivered with ``err`` set and its own length
+     - ``hbm_err``
+   * - Record whose header lies in a bad block, record starts known
+     - Delivered with ``err`` set (see below)
+     - ``hbm_err``
+   * - Record header in a bad block with no known record starts, or a record
+       header that fails in a good block
+     - Lanes skipped to the next known record start, ``o_ret`` with ``drop``
+       for the skipped lanes
+     - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8
+       (at most 16,383)
+
+Record starts of a bad block
+  The record starts of block ``n`` are taken from the previous map in the
+  header of block ``n + 1`` when that burst has landed with a good header, or
+  from the packer while it is still filling block ``n`` or ``n + 1``. A bad
+  block whose starts are not yet known waits, and the unpacker serves other
+  classes, while the class's next burst is still landing or block ``n + 1`` is
+  sure to be read. With the starts known, a header in the bad block whose
+  check passes and whose length ends exactly at the next known start is used,
+  so the frame keeps its length. Any other record starting in the bad block is
+  delimited by the starts alone. It runs to the next known start (the first
+  field of a later good block, or the map of a later bad block) and is
+  delivered with ``err`` set and a length of 8 × (its lanes − 1), which is the
+  frame's length rounded up to a multiple of 8. Its charge at append is
+  therefore still the record's charge. Two bad blocks in a row of one class lose
+  the records whose headers lie in the first of them.
+
+Skipping
+  A skip ends at the next known record start, or at the end of a read that
+  stopped at the committed pointer, which is always a record boundary. No error
+  stops the ring.
+
+Failed writes
+  Up to four failed writes are kept exactly as class, block number and the
+  lanes their write committed. Further failures while the list is full widen a
+  per-class range of block numbers instead, and every block in the range is
+  bad. An entry is retired when a read of its block has covered every lane its
+  write committed, and the range when the unpacker finishes a read past it. A
+  block in the list or the range is bad even when its header passes, because
+  the memory may hold stale but well-formed data (from before a reset, or an
+  earlier flush of the same block). Responses are never stalled, because a
+  full list could otherwise wait for a commit that only a later response can
+  make.
+
+Power
+~~~~~
+
+Everything except the clock-gate enable, ``o_ret`` and ``o_evt`` runs on a
+clock from ``gtm_clk_gate``. The enable (``o_clk_en``) is high while any of
+these holds:
+
+- ``i_rst_n`` is low;
+- any bit of ``i_spill_mode`` is set, or ``i_in_valid`` is high;
+- staging holds a beat, the packer holds a frame, an unwritten record or a
+  pending write, a segment request or release is pending, a write awaits its
+  response, a read is outstanding or reserved, the unpacker holds part of a
+  frame, a drop return is queued, or a ring is not caught up.
+
+Because the enable is forced high in reset, a reset of one cycle reaches every
+gated flop. The ``adm_s2l`` rule that the spill bit rises at least one cycle
+before the first staged beat means the first beat always finds the clock
+running. With no class spilling and the unit empty the enable is low. The unit's
+flops run on a clock derived from ``i_clk``, so a testbench must change the
+unit's inputs only with nonblocking assignments at the clock edge.
+
+Latencies and counts
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Staging size
+     - 256 words of two beats (512 beats); every frame starts on a word
+   * - Staging frames
+     - at most 128
+   * - ``o_room``
+     - high while at least 80 words are free and at most 112 frames are
+       staged
+   * - Reads outstanding
+     - at most 64, one per tag
+   * - Reads and writes issued
+     - at most one burst each every four cycles
+   * - Writes awaiting a response
+     - at most 32
+   * - ``o_ret`` after ``i_pb_append``
+     - 1 cycle
+   * - ``o_evt`` after the event
+     - 1 cycle
+   * - Failed-write list
+     - 4 entries plus one range per class
+   * - Reservation per read
+     - 8 cells
+   * - Per-class guarantee
+     - 152 cells
+   * - ``HOLD_CYCLES``
+     - 1,024
+
+Events
+  ``refilled`` pulses for every frame appended through writer 1 (a copy of
+  ``i_pb_append``, so it includes drain-through frames). ``hbm_err`` pulses
+  when a frame with ``err`` set is handed to writer 1. ``lost`` pulses once per
+  run of skipped lanes, when the run ends at a known record start or at the
+  end of a read that stopped at the committed pointer. A run usually holds one
+  frame, and can hold several when several record headers lie in the lanes it
+  skips. ``seg_drop`` pulses once per dropped frame.
+  ``wr_err`` and ``rd_err`` pulse once per failed write response and per read
+  burst with an error response.

@@ -1,0 +1,305 @@
+// Pool B model for the spill bench: writer 1 with its class locks, writer 0 frames, occupancy and egress.
+module tb_spill_pool
+  import gtm_pkg::*;
+(
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+
+  // WRITER 0 (frames the bench steers to pool B)
+  input  logic                                   i_w0_valid,
+  input  gtm_beat_t                              i_w0_beat,
+
+  // WRITER 1 (the spill unit)
+  input  logic                                   i_w1_valid,
+  output logic                                   o_w1_ready,
+  input  gtm_beat_t                              i_w1_beat,
+  output gtm_frame_evt_t                         o_append,
+
+  // OCCUPANCY
+  input  logic [CELL_CNT_W-1:0]                  i_resv,
+  output logic signed [AVAIL_W-1:0]              o_avail,
+  output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells
+);
+
+  localparam int TAIL_CELLS = NUM_CLASSES;
+
+  typedef struct {
+    int        id;         // from the first word of the frame, -1 if unknown
+    int        cls;
+    int        len;
+    bit        err;
+    bit        writer1;
+    int        cells;
+    longint    due;
+    logic [DATA_W-1:0] beats[$];
+  } frame_t;
+
+  // SETTINGS (written by the tasks only)
+  int ready_percent = 100;
+  int egress_percent = 100;
+  bit [NUM_CLASSES-1:0] egress_paused = '0;
+  int backlog_add[NUM_CLASSES];
+  int backlog_gen = 0;
+  bit avail_forced = 1'b0;
+  int avail_value = 0;
+  int unsigned seed = 32'h5EED_0001;
+
+  // STATE
+  int unsigned rng;
+  int unsigned seed_seen;
+  int        backlog_seen = 0;
+  longint    cycle = 0;
+  frame_t    w1_open[NUM_CLASSES];
+  bit        w1_is_open[NUM_CLASSES];
+  frame_t    w0_cur;
+  bit        w0_is_open = 1'b0;
+  frame_t    pending[$];           // complete frames waiting for their append, in EOF order
+  int        backlog[NUM_CLASSES];
+  int        listed[NUM_CLASSES];
+  int        open_cells[NUM_CLASSES];
+  int        w1_holds[NUM_CLASSES]; // writer 1 frames of the class not yet appended
+  int        w0_holds[NUM_CLASSES];
+  int        egress_next = 0;
+  logic      ready_draw;
+  logic signed [AVAIL_W-1:0] avail_pipe[AVAIL_LAT];
+
+  // Appended frames for the checker, in append order
+  frame_t    appended[$];
+  int        errors = 0;
+  string     first_error = "";
+
+  task automatic set_ready(input int percent);
+    ready_percent = percent;
+  endtask
+
+  task automatic set_egress(input int percent);
+    egress_percent = percent;
+  endtask
+
+  task automatic pause_class(input int cls, input bit paused);
+    egress_paused[cls] = paused;
+  endtask
+
+  task automatic pause_all(input bit paused);
+    egress_paused = {NUM_CLASSES{paused}};
+  endtask
+
+  // Cells already queued for the class ahead of anything the bench sends
+  task automatic add_backlog(input int cls, input int cells);
+    backlog_add[cls] += cells;
+    backlog_gen++;
+  endtask
+
+  task automatic force_avail(input bit enable, input int value);
+    avail_forced = enable;
+    avail_value = value;
+  endtask
+
+  task automatic set_seed(input int unsigned value);
+    seed = value;
+  endtask
+
+  function automatic int unsigned next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic void fail(input string text);
+    if (errors == 0) begin
+      first_error = text;
+    end
+    errors++;
+  endfunction
+
+  function automatic int class_cells(input int cls);
+    return backlog[cls] + listed[cls] + open_cells[cls];
+  endfunction
+
+  function automatic int free_cells();
+    int used;
+    used = TAIL_CELLS;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      used += class_cells(c);
+    end
+    return POOL_CELLS - used;
+  endfunction
+
+  // Writer 1 waits at a SOF while writer 0 holds the class
+  always_comb begin
+    o_w1_ready = i_rst_n && ready_draw;
+    if (i_w1_valid && i_w1_beat.sof && w0_holds[i_w1_beat.cls] != 0) begin
+      o_w1_ready = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_class_cells[c] = CELL_CNT_W'(class_cells(c));
+    end
+    o_avail = avail_forced ? AVAIL_W'(avail_value) : avail_pipe[AVAIL_LAT-1];
+  end
+
+  function automatic int beat_len(input gtm_beat_t beat);
+    return beat.eof ? int'(beat.nbytes) + 1 : BEAT_BYTES;
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle++;
+    if (seed != seed_seen) begin
+      seed_seen = seed;
+      rng = seed;
+    end
+    if (backlog_gen != backlog_seen) begin
+      backlog_seen = backlog_gen;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        backlog[c] += backlog_add[c];
+        backlog_add[c] = 0;
+      end
+    end
+
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        w1_is_open[c] = 1'b0;
+        w1_holds[c] = 0;
+        w0_holds[c] = 0;
+        backlog[c] = 0;
+        listed[c] = 0;
+        open_cells[c] = 0;
+      end
+      w0_is_open = 1'b0;
+      pending.delete();
+      ready_draw <= 1'b0;
+      o_append <= '0;
+      for (int i = 0; i < AVAIL_LAT; i++) begin
+        avail_pipe[i] <= AVAIL_W'(POOL_CELLS - TAIL_CELLS);
+      end
+    end else begin
+      // WRITER 1 BEATS
+      if (i_w1_valid && o_w1_ready) begin
+        int c;
+        c = int'(i_w1_beat.cls);
+        if (i_w1_beat.sof) begin
+          if (w1_is_open[c]) begin
+            fail($sformatf("writer 1 SOF of class %0d inside an open frame", c));
+          end
+          w1_open[c].id = int'(i_w1_beat.data[31:0]);
+          w1_open[c].cls = c;
+          w1_open[c].len = 0;
+          w1_open[c].err = 1'b0;
+          w1_open[c].writer1 = 1'b1;
+          w1_open[c].cells = 0;
+          w1_open[c].beats.delete();
+          w1_is_open[c] = 1'b1;
+          w1_holds[c]++;
+        end
+        if (!w1_is_open[c]) begin
+          fail($sformatf("writer 1 beat of class %0d outside a frame", c));
+        end else begin
+          if (!i_w1_beat.eof && i_w1_beat.nbytes != NBYTES_W'(BEAT_BYTES - 1)) begin
+            fail("writer 1 beat before EOF is not full");
+          end
+          w1_open[c].beats.push_back(i_w1_beat.data);
+          w1_open[c].len += beat_len(i_w1_beat);
+          w1_open[c].cells++;
+          open_cells[c]++;
+          if (w1_open[c].cells > MAX_FRAME_CELLS) begin
+            fail($sformatf("writer 1 frame of class %0d longer than %0d beats", c, MAX_FRAME_CELLS));
+          end
+          if (i_w1_beat.eof) begin
+            w1_open[c].err = i_w1_beat.err;
+            w1_open[c].due = cycle + 2 + longint'(next_random() % 4);
+            pending.push_back(w1_open[c]);
+            w1_is_open[c] = 1'b0;
+          end
+        end
+      end
+
+      // WRITER 0 BEATS
+      if (i_w0_valid) begin
+        int c;
+        c = int'(i_w0_beat.cls);
+        if (i_w0_beat.sof) begin
+          if (w1_holds[c] != 0) begin
+            fail($sformatf("writer 0 finds class %0d held by writer 1", c));
+          end
+          w0_cur.id = int'(i_w0_beat.data[31:0]);
+          w0_cur.cls = c;
+          w0_cur.len = 0;
+          w0_cur.err = 1'b0;
+          w0_cur.writer1 = 1'b0;
+          w0_cur.cells = 0;
+          w0_cur.beats.delete();
+          w0_is_open = 1'b1;
+          w0_holds[c]++;
+        end
+        if (w0_is_open) begin
+          w0_cur.len += beat_len(i_w0_beat);
+          w0_cur.cells++;
+          open_cells[c]++;
+          if (i_w0_beat.eof) begin
+            w0_cur.err = i_w0_beat.err;
+            w0_cur.due = cycle + 2 + longint'(next_random() % 3);
+            w0_is_open = 1'b0;
+            if (i_w0_beat.err) begin
+              open_cells[c] -= w0_cur.cells;
+              w0_holds[c]--;
+            end else begin
+              pending.push_back(w0_cur);
+            end
+          end
+        end
+      end
+
+      // APPEND, ONE A CYCLE IN EOF ORDER
+      o_append <= '0;
+      if (pending.size() > 0 && pending[0].due <= cycle) begin
+        frame_t f;
+        f = pending.pop_front();
+        open_cells[f.cls] -= f.cells;
+        listed[f.cls] += f.cells;
+        if (f.writer1) begin
+          w1_holds[f.cls]--;
+          o_append <= '{valid: 1'b1, cls: CLASS_W'(f.cls), bytes: LEN_W'(f.len)};
+        end else begin
+          w0_holds[f.cls]--;
+        end
+        appended.push_back(f);
+      end
+
+      // EGRESS, ONE CELL A CYCLE AT MOST
+      if ((next_random() % 100) < egress_percent) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          int c;
+          c = (egress_next + k) % NUM_CLASSES;
+          if (!egress_paused[c] && backlog[c] + listed[c] > 0) begin
+            if (backlog[c] > 0) begin
+              backlog[c]--;
+            end else begin
+              listed[c]--;
+            end
+            egress_next = (c + 1) % NUM_CLASSES;
+            break;
+          end
+        end
+      end
+
+      // AVAILABLE CELLS, AVAIL_LAT CYCLES LATE
+      begin
+        int avail;
+        avail = free_cells() - int'(i_resv);
+        if (w0_is_open) begin
+          avail -= MAX_FRAME_CELLS - w0_cur.cells;
+        end
+        avail_pipe[0] <= AVAIL_W'(avail);
+        for (int i = 1; i < AVAIL_LAT; i++) begin
+          avail_pipe[i] <= avail_pipe[i-1];
+        end
+      end
+
+      ready_draw <= (next_random() % 100) < ready_percent;
+    end
+  end
+
+endmodule

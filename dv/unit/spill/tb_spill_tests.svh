@@ -1,0 +1,611 @@
+// Test bodies of the spill bench, included in tb_spill.
+
+  // COMMON STEPS
+  task automatic start();
+    reset_dut(10);
+    wait_cycles(4);
+  endtask
+
+  // Keep the class's frames in its ring: egress stopped and the class above its refill limit
+  task automatic hold_ring(input int cls);
+    u_pool.pause_class(cls, 1'b1);
+    u_pool.add_backlog(cls, refill_limit(cls) + 16);
+  endtask
+
+  task automatic release_ring(input int cls);
+    u_pool.pause_class(cls, 1'b0);
+  endtask
+
+  function automatic int random_len(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  task automatic push_random(input int count, input int classes, input int low, input int high);
+    for (int i = 0; i < count; i++) begin
+      push_frame(int'($urandom % classes), random_len(low, high));
+    end
+  endtask
+
+  task automatic wait_sent(input int limit = 400_000);
+    int waited;
+    waited = 0;
+    while (tx_q.size() > 0 || adm_busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail("ingress frames not sent in time");
+      end
+    end
+  endtask
+
+  task automatic wait_for_flush();
+    wait_cycles(int'(cfg.flush_cycles) + 600);
+  endtask
+
+  function automatic real gbps(input longint bytes, input longint cycles);
+    return (cycles == 0) ? 0.0 : real'(bytes) * 8.0 / (real'(cycles) * 2.5);
+  endfunction
+
+  // TESTS ON THE HBM PATH
+  task automatic test_smoke();
+    start();
+    entry_mode[0] = 1;
+    push_random(40, 1, 60, 1500);
+    finish_test();
+  endtask
+
+  task automatic test_order_mixed();
+    start();
+    for (int c = 0; c < 4; c++) begin
+      entry_mode[c] = 2;
+    end
+    rate_gbps = 100;
+    u_pool.set_egress(45);
+    push_random(400, 4, 60, 3000);
+    for (int phase = 0; phase < 8 && tx_q.size() > 0; phase++) begin
+      u_pool.pause_class(phase % 4, 1'b1);
+      wait_cycles(2500);
+      u_pool.pause_class(phase % 4, 1'b0);
+    end
+    u_pool.set_egress(100);
+    finish_test();
+  endtask
+
+  task automatic test_full_bursts();
+    int writes_start;
+    int rewrites_start;
+    int writes;
+    int partial;
+    real fraction;
+    start();
+    entry_mode[0] = 1;
+    entry_mode[1] = 1;
+    rate_gbps = 100;
+    hold_ring(0);
+    hold_ring(1);
+    writes_start = write_bursts;
+    rewrites_start = rewrites;
+    push_random(600, 2, 60, 9212);
+    wait_sent();
+    writes = write_bursts - writes_start;
+    partial = (rewrites - rewrites_start) + 2;
+    fraction = (writes == 0) ? 0.0 : 1.0 - real'(partial) / real'(writes);
+    $display("while spilling: %0d write bursts, at most %0d partly filled, %.2f%% full", writes, partial,
+             100.0 * fraction);
+    if (fraction < 0.95) begin
+      fail($sformatf("%.2f%% of write bursts full while spilling, below 95%%", 100.0 * fraction));
+    end
+    release_ring(0);
+    release_ring(1);
+    finish_test();
+  endtask
+
+  task automatic test_refill_limit();
+    int limit;
+    start();
+    cfg.refill_cells[0] = CELL_CNT_W'(200);
+    limit = refill_limit(0);
+    entry_mode[0] = 1;
+    u_pool.pause_class(0, 1'b1);
+    for (int i = 0; i < 80; i++) begin
+      push_frame(0, 512);
+    end
+    wait_sent();
+    wait_cycles(3000);
+    $display("class 0 held %0d cells at most against a refill limit of %0d", max_class_cells[0], limit);
+    if (max_class_cells[0] > limit + BLOCK_CELLS) begin
+      fail($sformatf("class 0 reached %0d cells, refill limit %0d plus a block", max_class_cells[0], limit));
+    end
+    if (max_class_cells[0] < limit - BLOCK_CELLS - MAX_FRAME_CELLS) begin
+      fail($sformatf("class 0 refill stopped at %0d cells, well below its limit %0d", max_class_cells[0], limit));
+    end
+    if (class_q[0].size() == 0) begin
+      fail("every frame reached pool B with egress stopped");
+    end
+    release_ring(0);
+    finish_test();
+  endtask
+
+  task automatic test_refill_pool_rule();
+    int reads_before;
+    start();
+    cfg.refill_cells[0] = CELL_CNT_W'(1000);
+    entry_mode[0] = 1;
+    u_pool.pause_class(0, 1'b1);
+    u_pool.add_backlog(0, 200);
+    u_pool.force_avail(1'b1, 4);
+    push_random(60, 1, 200, 1500);
+    wait_sent();
+    wait_cycles(16);
+    reads_before = ar_count;
+    wait_cycles(3000);
+    if (ar_count != reads_before) begin
+      fail($sformatf("%0d refill reads issued with i_pb_avail at 4 and the class past its guarantee",
+                     ar_count - reads_before));
+    end
+    u_pool.force_avail(1'b0, 0);
+    release_ring(0);
+    finish_test();
+  endtask
+
+  task automatic test_line_rate(input int low, input int high, input int count);
+    longint in_start;
+    longint out_start;
+    longint cycle_start;
+    longint in_bytes;
+    longint out_bytes;
+    longint phase_cycles;
+    longint written_start;
+    longint written;
+    start();
+    u_hbm.set_latency(200, 200);
+    u_hbm.set_backpressure(20);
+    for (int c = 0; c < 4; c++) begin
+      entry_mode[c] = 1;
+    end
+    rate_gbps = 100;
+    u_pool.pause_all(1'b1);
+    push_random(count, 4, low, high);
+    wait_cycles(20000);
+    u_pool.pause_all(1'b0);
+    in_start = sent_bytes();
+    out_start = w1_bytes;
+    cycle_start = cycle;
+    written_start = u_hbm.bytes_written;
+    wait_cycles(16000);
+    phase_cycles = cycle - cycle_start;
+    in_bytes = sent_bytes() - in_start;
+    out_bytes = w1_bytes - out_start;
+    written = u_hbm.bytes_written - written_start;
+    $display("ingress %.1f Gb/s, refill %.1f Gb/s, HBM writes %.1f Gb/s over %0d cycles with 500 ns latency and 20%% backpressure, %0d room stalls",
+             gbps(in_bytes, phase_cycles), gbps(out_bytes, phase_cycles), gbps(written, phase_cycles), phase_cycles,
+             room_stalls);
+    if (tx_q.size() == 0) begin
+      fail("the offered load ended inside the measurement window");
+    end
+    if (written < in_bytes) begin
+      fail("ingress bypassed the ring during the measurement window, so it measured no HBM path");
+    end
+    if (room_stalls != 0) begin
+      fail($sformatf("ingress waited %0d cycles for o_room at line rate", room_stalls));
+    end
+    if (out_bytes <= in_bytes) begin
+      fail($sformatf("refill %.1f Gb/s did not exceed ingress %.1f Gb/s with a backlog",
+                     gbps(out_bytes, phase_cycles), gbps(in_bytes, phase_cycles)));
+    end
+    finish_test(400_000);
+  endtask
+
+  function automatic longint sent_bytes();
+    longint total;
+    total = 0;
+    foreach (frames[id]) begin
+      if (frames[id].spilled) begin
+        total += longint'(frames[id].len);
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic test_jumbo_segment();
+    start();
+    entry_mode[0] = 1;
+    hold_ring(0);
+    for (int i = 0; i < 9; i++) begin
+      push_frame(0, MAX_FRAME_BYTES);
+    end
+    wait_sent();
+    wait_for_flush();
+    if (seg_of_class[0].size() < 2) begin
+      fail($sformatf("nine jumbo records written to %0d segment(s)", seg_of_class[0].size()));
+    end
+    release_ring(0);
+    finish_test();
+  endtask
+
+  task automatic test_flush_rewrite();
+    int writes;
+    start();
+    entry_mode[0] = 1;
+    hold_ring(0);
+    for (int i = 0; i < 3; i++) begin
+      push_frame(0, 100);
+    end
+    wait_sent();
+    wait_for_flush();
+    writes = write_bursts;
+    if (writes == 0) begin
+      fail("no flush after the class went idle");
+    end
+    for (int i = 0; i < 2; i++) begin
+      push_frame(0, 100);
+    end
+    wait_sent();
+    wait_for_flush();
+    if (rewrites == 0) begin
+      fail("the flushed block was not written again");
+    end
+    release_ring(0);
+    finish_test();
+  endtask
+
+  task automatic test_exit_in_flight();
+    int limit;
+    start();
+    u_hbm.set_latency(200, 200);
+    entry_mode[0] = 2;
+    cfg.spill_cells[0] = CELL_CNT_W'(32);
+    hold_ring(0);
+    u_pool.pause_class(0, 1'b1);
+    for (int i = 0; i < 30; i++) begin
+      push_frame(0, 1000);
+    end
+    wait_sent();
+    wait_for_flush();
+    release_ring(0);
+    limit = 0;
+    while (spill_mode[0]) begin
+      @(posedge clk);
+      limit++;
+      if (limit > 100_000) begin
+        fail("class 0 never left spill mode");
+      end
+    end
+    entry_mode[0] = 0;
+    for (int i = 0; i < 6; i++) begin
+      push_frame(0, 300);
+    end
+    finish_test();
+  endtask
+
+  task automatic test_drain_behind_write();
+    start();
+    entry_mode[0] = 1;
+    u_hbm.set_latency(400, 400);
+    hold_ring(0);
+    push_frame(0, 240);
+    wait_sent();
+    wait_cycles(40);
+    u_pool.pause_class(0, 1'b0);
+    wait_cycles(260);
+    push_frame(0, 60);
+    push_frame(0, 60);
+    finish_test();
+  endtask
+
+  task automatic test_drain_steady();
+    longint written_mid;
+    int exits_mid;
+    start();
+    entry_mode[0] = 2;
+    cfg.spill_cells[0] = CELL_CNT_W'(32);
+    rate_gbps = 60;
+    u_pool.pause_class(0, 1'b1);
+    push_random(3000, 1, 60, 1500);
+    wait_cycles(3000);
+    u_pool.pause_class(0, 1'b0);
+    wait_cycles(20000);
+    written_mid = u_hbm.bytes_written;
+    exits_mid = exits[0];
+    wait_cycles(8000);
+    $display("class 0 entered spill mode %0d times and left %0d times, in spill mode %0d of %0d cycles, %0d bytes written to HBM in the last 8000 cycles of load",
+             entries[0], exits[0], spill_cycles[0], run_cycles, u_hbm.bytes_written - written_mid);
+    if (exits[0] == 0) begin
+      fail("class 0 never left spill mode at 60% load after its backlog cleared");
+    end
+    if (u_hbm.bytes_written != written_mid && exits[0] == exits_mid) begin
+      fail("class 0 kept writing to HBM at 60% load with egress free");
+    end
+    finish_test();
+  endtask
+
+  task automatic test_seg_exhaust();
+    start();
+    cfg.seg_count = SEG_CNT_W'(2);
+    allow_loss = 1'b1;
+    entry_mode[0] = 1;
+    entry_mode[1] = 1;
+    hold_ring(0);
+    hold_ring(1);
+    push_random(200, 2, 1000, 1000);
+    wait_sent();
+    wait_for_flush();
+    if (ev_seg_drop == 0) begin
+      fail("no seg_drop with two segments and 200 KB spilled");
+    end
+    release_ring(0);
+    release_ring(1);
+    wait_quiet(200_000);
+    settle_losses();
+    if (lost_frames != ev_seg_drop) begin
+      fail($sformatf("%0d frames lost for %0d seg_drop events", lost_frames, ev_seg_drop));
+    end
+    finish_test();
+  endtask
+
+  // ERROR TESTS
+  task automatic test_rd_slverr_intact();
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    hold_ring(0);
+    for (int i = 0; i < 12; i++) begin
+      push_frame(0, MAX_FRAME_BYTES);
+    end
+    wait_sent();
+    wait_for_flush();
+    u_hbm.inject_read_error(1, 2'b10, 1'b0);
+    release_ring(0);
+    wait_quiet(200_000);
+    settle_losses();
+    if (ev_rd_err != 1) begin
+      fail($sformatf("%0d rd_err events for one SLVERR burst", ev_rd_err));
+    end
+    if (flagged_frames + lost_frames == 0 || flagged_frames + lost_frames > 2) begin
+      fail($sformatf("one bad block inside jumbo records gave %0d flagged and %0d lost frames", flagged_frames,
+                     lost_frames));
+    end
+    finish_test();
+  endtask
+
+  task automatic test_rd_slverr_garbage();
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    hold_ring(0);
+    push_random(150, 1, 60, 200);
+    wait_sent();
+    wait_for_flush();
+    u_hbm.inject_read_error(1, 2'b10, 1'b1);
+    release_ring(0);
+    wait_quiet(200_000);
+    settle_losses();
+    if (ev_rd_err != 1) begin
+      fail($sformatf("%0d rd_err events for one SLVERR burst", ev_rd_err));
+    end
+    if (lost_frames == 0 || lost_frames > 8) begin
+      fail($sformatf("a garbage block of small records lost %0d frames", lost_frames));
+    end
+    finish_test();
+  endtask
+
+  task automatic test_wr_err_stale();
+    start();
+    cfg.seg_count = SEG_CNT_W'(4);
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    rate_gbps = 100;
+    for (int lap = 0; lap < 4; lap++) begin
+      hold_ring(0);
+      if (lap == 3) begin
+        u_hbm.inject_write_error(1);
+      end
+      push_random(300, 1, 60, 500);
+      wait_sent();
+      release_ring(0);
+      wait_quiet(200_000);
+    end
+    settle_losses();
+    if (ev_wr_err != 1) begin
+      fail($sformatf("%0d wr_err events for one failed write", ev_wr_err));
+    end
+    if (flagged_frames + lost_frames == 0) begin
+      fail("a failed write over a stale block left every frame clean");
+    end
+    finish_test();
+  endtask
+
+  task automatic test_wr_err_list_full();
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    hold_ring(0);
+    u_hbm.inject_write_error(4);
+    for (int i = 0; i < 6; i++) begin
+      push_frame(0, MAX_FRAME_BYTES);
+    end
+    wait_sent();
+    wait_for_flush();
+    release_ring(0);
+    finish_test(100_000);
+  endtask
+
+  task automatic test_skip_at_ring_end();
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    hold_ring(0);
+    push_frame(0, 100);
+    push_frame(0, 100);
+    wait_sent();
+    wait_for_flush();
+    u_hbm.inject_read_error(1, 2'b10, 1'b1);
+    release_ring(0);
+    finish_test(50_000);
+  endtask
+
+  // RESET AND POWER
+  task automatic test_reset_mid();
+    int waited;
+    int writes_before;
+    start();
+    for (int c = 0; c < 3; c++) begin
+      entry_mode[c] = 1;
+    end
+    rate_gbps = 100;
+    u_hbm.set_backpressure(20);
+    u_pool.pause_all(1'b1);
+    push_random(300, 3, 60, 4000);
+    wait_cycles(5000);
+    u_pool.pause_all(1'b0);
+    waited = 0;
+    while (tags_busy == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) begin
+        fail("no refill read outstanding to reset under");
+      end
+    end
+    wait_cycles(int'($urandom % 50));
+    $display("reset at cycle %0d with %0d reads outstanding and %0d frames undelivered", cycle, tags_busy,
+             frames_open());
+    rst_n <= 1'b0;
+    wait_cycles(10);
+    foreach (frames[id]) begin
+      if (frames[id].state == F_SENT) begin
+        frames[id].state = F_RESET;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_q[c].delete();
+    end
+    app_seen = u_pool.appended.size();
+    rst_n <= 1'b1;
+    waited = 0;
+    @(posedge clk);
+    while (!room) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4) begin
+        fail("o_room low four cycles after reset");
+      end
+    end
+
+    // the rings restart over blocks that still hold the old run's records
+    writes_before = write_bursts;
+    u_pool.pause_all(1'b1);
+    push_random(200, 3, 60, 4000);
+    wait_cycles(5000);
+    u_pool.pause_all(1'b0);
+    if (write_bursts == writes_before) begin
+      fail("no ring write after the reset");
+    end
+    finish_test();
+  endtask
+
+  task automatic test_power_idle();
+    longint on_start;
+    longint run_start;
+    real duty;
+    int waited;
+    start();
+    rate_gbps = 60;
+    on_start = clk_en_cycles;
+    run_start = run_cycles;
+    push_random(400, 4, 60, 1500);
+    wait_sent();
+    wait_cycles(100);
+    duty = real'(clk_en_cycles - on_start) / real'(run_cycles - run_start);
+    $display("o_clk_en high in %.3f%% of %0d cycles at 60%% load without spilling", 100.0 * duty,
+             run_cycles - run_start);
+    if (duty >= 0.01) begin
+      fail($sformatf("o_clk_en high in %.3f%% of cycles without spilling", 100.0 * duty));
+    end
+    entry_mode[0] = 1;
+    push_random(20, 1, 60, 1500);
+    wait_quiet(100_000);
+    entry_mode[0] = 0;
+    waited = 0;
+    while (clk_en) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail("o_clk_en still high 2000 cycles after the ring drained");
+      end
+    end
+    repeat (500) begin
+      @(posedge clk);
+      if (clk_en) begin
+        fail("o_clk_en rose while idle");
+      end
+    end
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(4);
+    finish_test();
+  endtask
+
+  task automatic test_random();
+    start();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      entry_mode[c] = ($urandom % 2 == 0) ? 1 : 2;
+    end
+    rate_gbps = 100;
+    gap_percent = 10;
+    u_hbm.set_latency(40, 200);
+    u_hbm.set_backpressure(20);
+    u_pool.set_ready(70);
+    u_pool.set_egress(60);
+    push_random(500, NUM_CLASSES, 60, 9212);
+    while (tx_q.size() > 0) begin
+      u_pool.pause_class(int'($urandom % NUM_CLASSES), 1'b1);
+      wait_cycles(1500);
+      u_pool.pause_all(1'b0);
+      wait_cycles(500);
+    end
+    u_pool.set_egress(100);
+    finish_test(400_000);
+  endtask
+
+  // HBM SLAVE SELF-CHECK
+  task automatic test_bfm_selfcheck();
+    start();
+    bfm_check();
+    pass();
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "bfm_selfcheck":      test_bfm_selfcheck();
+      "smoke":              test_smoke();
+      "order_mixed":        test_order_mixed();
+      "full_bursts":        test_full_bursts();
+      "refill_limit":       test_refill_limit();
+      "refill_pool_rule":   test_refill_pool_rule();
+      "line_rate":          test_line_rate(60, 9212, 700);
+      "line_rate_small":    test_line_rate(65, 65, 40000);
+      "jumbo_segment":      test_jumbo_segment();
+      "flush_rewrite":      test_flush_rewrite();
+      "exit_in_flight":     test_exit_in_flight();
+      "drain_behind_write": test_drain_behind_write();
+      "drain_steady":       test_drain_steady();
+      "seg_exhaust":        test_seg_exhaust();
+      "rd_slverr_intact":   test_rd_slverr_intact();
+      "rd_slverr_garbage":  test_rd_slverr_garbage();
+      "wr_err_stale":       test_wr_err_stale();
+      "wr_err_list_full":   test_wr_err_list_full();
+      "skip_at_ring_end":   test_skip_at_ring_end();
+      "reset_mid":          test_reset_mid();
+      "power_idle":         test_power_idle();
+      "random_1":           test_random();
+      "random_2":           test_random();
+      "random_3":           test_random();
+      default:              fail($sformatf("unknown test '%s'", name));
+    endcase
+  endtask

@@ -1,0 +1,87 @@
+// Ring formats, positions and constants shared by the spill unit's parts.
+package gtm_spill_pkg;
+  import gtm_pkg::*;
+
+  // RING GEOMETRY
+  localparam int LANES = 32;  // 8-byte lanes in a block
+  localparam int LANE_W = 5;
+  localparam int ROW_LANES = 8;
+  localparam int ROWS = 4;  // beats in a block
+  localparam int BLK_IN_SEG_W = 8;
+  localparam int BLK_W = SEG_IDX_W + BLK_IN_SEG_W + 1;  // class block number, wraps
+  localparam int SEG_LANES = 256 * 31;  // record lanes in a segment
+  localparam int SEG_LEFT_W = 13;
+  localparam int REC_LANES_W = 11;  // lanes of a record, header included
+  localparam int MAP_W = 31;
+
+  // POOL B RULES
+  localparam int BLOCK_CELLS = 8;  // most cells one block can complete
+  localparam int GUARANTEE_CELLS = MAX_FRAME_CELLS + BLOCK_CELLS;
+  localparam int AVAIL_SLACK = 4;  // covers AVAIL_LAT
+  localparam int HOLD_CYCLES = 1024;
+  localparam int HOLD_FREE_WORDS = 160;
+  localparam int FAIL_ENTRIES = 4;
+
+  // Position in a class's ring: block number and lane 1 to 31
+  typedef struct packed {
+    logic [BLK_W-1:0]  blk;
+    logic [LANE_W-1:0] lane;
+  } gtm_spill_pos_t;
+
+  localparam gtm_spill_pos_t POS_START = '{blk: '0, lane: LANE_W'(1)};
+
+  // Block handed from the packer to the write engine
+  typedef struct packed {
+    logic [CLASS_W-1:0]   cls;
+    logic [SEG_IDX_W-1:0] seg;
+    logic [BLK_W-1:0]     blk;
+    logic [LANE_W-1:0]    first;
+    logic [MAP_W-1:0]     prev_map;
+    gtm_spill_pos_t       commit;  // end of the last record ending in this block or before
+  } gtm_spill_emit_t;
+
+  // Outstanding refill read
+  typedef struct packed {
+    logic [CLASS_W-1:0]   cls;
+    logic [SEG_IDX_W-1:0] seg;
+    logic [BLK_W-1:0]     blk;
+    logic [LANE_W-1:0]    start;
+    logic [LANE_W:0]      stop;        // 32 when the block is read to its end
+    logic                 at_commit;   // stop is the committed pointer, a record boundary
+  } gtm_spill_tag_t;
+
+  // HEADER FORMATS
+  function automatic logic [16:0] blk_check(input logic [46:0] h);
+    return h[16:0] ^ h[33:17] ^ {4'b0000, h[46:34]} ^ 17'h15A5A;
+  endfunction
+
+  function automatic logic [63:0] blk_header(input logic [CLASS_W-1:0] cls,
+                                             input logic [7:0] seq,
+                                             input logic [LANE_W-1:0] first,
+                                             input logic [MAP_W-1:0] prev_map);
+    logic [46:0] h;
+    h = {prev_map, first, seq, cls};
+    return {blk_check(h), h};
+  endfunction
+
+  function automatic logic [15:0] rec_check(input logic [47:0] h);
+    return h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3;
+  endfunction
+
+  function automatic logic [63:0] rec_header(input logic [LEN_W-1:0] len,
+                                             input logic [CLASS_W-1:0] cls);
+    logic [47:0] h;
+    h = {30'd0, 1'b0, cls, len};
+    return {rec_check(h), h};
+  endfunction
+
+  // Lanes of a record, header included
+  function automatic logic [REC_LANES_W-1:0] rec_lanes(input logic [LEN_W-1:0] len);
+    return REC_LANES_W'((len + LEN_W'(7)) >> 3) + REC_LANES_W'(1);
+  endfunction
+
+  function automatic logic [7:0] len_beats(input logic [LEN_W-1:0] len);
+    return 8'((len + LEN_W'(63)) >> 6);
+  endfunction
+
+endpackage

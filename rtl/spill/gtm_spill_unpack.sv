@@ -1,0 +1,611 @@
+// Spill unpacker: record parsing per class and cell assembly for pool B writer 1.
+module gtm_spill_unpack
+  import gtm_pkg::*;
+  import gtm_spill_pkg::*;
+(
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+
+  // BURSTS FROM THE TRACKER
+  input  logic [NUM_CLASSES-1:0]                i_head_ready,
+  input  logic [NUM_CLASSES-1:0]                i_head_bad,
+  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_head_blk,
+  input  logic [NUM_CLASSES-1:0]                i_has_next,
+  input  logic [NUM_CLASSES-1:0]                i_next_wait,
+  input  logic [NUM_CLASSES-1:0]                i_next_map_valid,
+  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_next_map,
+  input  logic [NUM_CLASSES-1:0]                i_second_ok,
+  output logic                                  o_load,
+  output logic [CLASS_W-1:0]                    o_load_cls,
+  output logic                                  o_load_second,
+  input  logic                                  i_burst_valid,
+  input  logic [ROWS*DATA_W-1:0]                i_burst,
+  input  gtm_spill_tag_t                        i_burst_info,
+  input  logic                                  i_burst_rerr,
+  output logic                                  o_done,
+  output logic [CLASS_W-1:0]                    o_done_cls,
+  output logic [3:0]                            o_done_cells,
+
+  // RECORD STARTS KEPT BY THE PACKER
+  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_wblk,
+  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_map,
+  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_prev_map,
+
+  // FAILED WRITES
+  input  logic [FAIL_ENTRIES-1:0]               i_fail_valid,
+  input  logic [FAIL_ENTRIES-1:0][CLASS_W-1:0]  i_fail_cls,
+  input  logic [FAIL_ENTRIES-1:0][BLK_W-1:0]    i_fail_blk,
+  input  logic [FAIL_ENTRIES-1:0][LANE_W:0]     i_fail_end,
+  output logic [FAIL_ENTRIES-1:0]               o_fail_clear,
+  input  logic [NUM_CLASSES-1:0]                i_range_valid,
+  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_range_lo,
+  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_range_hi,
+  input  logic [NUM_CLASSES-1:0][LANE_W:0]      i_range_end,
+  output logic [NUM_CLASSES-1:0]                o_range_clear,
+
+  // CELLS TO POOL B WRITER 1
+  output logic                                  o_cell_valid,
+  output gtm_beat_t                             o_cell,
+  input  logic                                  i_cell_ready,
+
+  // EVENTS
+  output logic                                  o_seg_free,
+  output logic [SEG_IDX_W-1:0]                  o_seg_free_idx,
+  output logic                                  o_skip_valid,   // lanes skipped, charge to return
+  output logic [CLASS_W-1:0]                    o_skip_cls,
+  output logic [LANE_W:0]                       o_skip_lanes,
+  output gtm_frame_evt_t                        o_hbm_err,
+  output gtm_frame_evt_t                        o_lost,         // one per run of skipped lanes
+  output logic [NUM_CLASSES-1:0]                o_open,
+  output logic                                  o_busy
+);
+
+  localparam int LANE_BITS = 64;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  // BURST SELECTION
+  // A bad block whose record starts are not yet known waits while the next
+  // block of its class, which repeats them in its header, is still coming.
+  logic [NUM_CLASSES-1:0]  map_local;
+  logic [NUM_CLASSES-1:0]  map_known;
+  logic [NUM_CLASSES-1:0]  can_wait;
+  logic [NUM_CLASSES-1:0]  eligible;
+  logic                    loading_r;
+  logic                    active_r;
+  logic [CLASS_W-1:0]      rr_r;
+  logic [CLASS_W-1:0]      pick;
+  logic                    pick_valid;
+
+  // While a burst is unpacked the next one is loaded. For the class being
+  // unpacked that is the burst after its head, taken only when it is good.
+  logic               pending_r;
+  gtm_spill_tag_t     info;
+  logic [CLASS_W-1:0] cls;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      map_local[c] = (i_wblk[c] == i_head_blk[c]) || (i_wblk[c] == i_head_blk[c] + 1'b1);
+      map_known[c] = map_local[c] || i_next_map_valid[c];
+      can_wait[c]  = i_has_next[c] ? i_next_wait[c]
+                                   : ((i_wblk[c] - i_head_blk[c]) >= BLK_W'(2));
+      eligible[c]  = i_head_ready[c] && !(i_head_bad[c] && !map_known[c] && can_wait[c]);
+      if (active_r && cls == CLASS_W'(c)) begin
+        eligible[c] = i_second_ok[c];
+      end
+    end
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
+      if (eligible[CLASS_W'(rr_r + CLASS_W'(k))]) begin
+        pick       = CLASS_W'(rr_r + CLASS_W'(k));
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign o_load        = !loading_r && !pending_r && !i_burst_valid && pick_valid;
+  assign o_load_cls    = pick;
+  assign o_load_second = active_r && (pick == cls);
+
+  // BLOCK CHECKS AT START
+  // A loaded burst starts when the unpacker is idle, one cycle after the
+  // previous burst, so the tracker's head has moved to it.
+  logic                     start;
+  gtm_spill_tag_t           new_info;
+  logic [CLASS_W-1:0]       new_cls;
+  logic [ROWS*DATA_W-1:0]   burst_r;
+  logic [63:0]              blk_hdr;
+  logic                     blk_good;
+  logic [FAIL_ENTRIES-1:0]  fail_hit;
+  logic                     range_hit;
+  logic [BLK_W-1:0]         range_from_lo;
+  logic [BLK_W-1:0]         range_to_hi;
+  logic                     load_map_valid;
+  logic [MAP_W-1:0]         load_map;
+
+  assign start    = (i_burst_valid || pending_r) && !active_r;
+  assign new_info = i_burst_info;
+  assign new_cls  = new_info.cls;
+  assign blk_hdr  = i_burst[LANE_BITS-1:0];
+  assign blk_good = (blk_check(blk_hdr[46:0]) == blk_hdr[63:47])
+                    && (blk_hdr[2:0] == new_cls)
+                    && (blk_hdr[10:3] == new_info.blk[7:0]);
+
+  always_comb begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      fail_hit[e] = i_fail_valid[e] && (i_fail_cls[e] == new_cls)
+                    && (i_fail_blk[e] == new_info.blk);
+    end
+  end
+
+  assign range_from_lo = new_info.blk - i_range_lo[new_cls];
+  assign range_to_hi   = i_range_hi[new_cls] - new_info.blk;
+  assign range_hit     = i_range_valid[new_cls] && !range_from_lo[BLK_W-1] && !range_to_hi[BLK_W-1];
+
+  // Record starts of this block, from the next block's header or from the
+  // packer. The packer's copy is taken when the load is requested, because
+  // the packer may move two blocks on before the burst starts.
+  logic              cap_valid_r;
+  logic [MAP_W-1:0]  cap_map_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_load) begin
+      cap_valid_r <= !o_load_second && map_local[pick];
+      cap_map_r   <= (i_wblk[pick] == i_head_blk[pick]) ? i_map[pick] : i_prev_map[pick];
+    end
+  end
+
+  always_comb begin
+    load_map_valid = 1'b1;
+    load_map       = i_next_map[new_cls];
+    if (!i_next_map_valid[new_cls]) begin
+      load_map       = cap_map_r;
+      load_map_valid = cap_valid_r;
+    end
+  end
+
+  // Entries retire at the end of the burst, checked against the current block
+  logic [FAIL_ENTRIES-1:0]  cur_fail_hit;
+  logic [BLK_W-1:0]         cur_to_hi;
+
+  always_comb begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      cur_fail_hit[e] = i_fail_valid[e] && (i_fail_cls[e] == cls) && (i_fail_blk[e] == info.blk);
+    end
+  end
+
+  assign cur_to_hi = i_range_hi[cls] - info.blk;
+
+  gtm_spill_tag_t       info_r;
+  logic                 bad_r;
+  logic                 map_valid_r;
+  logic [MAP_W-1:0]     map_r;
+  logic [LANE_W:0]      p_r;
+  logic [LANE_W-1:0]    first_r;
+  logic [3:0]           cells_r;
+  logic [LANE_W:0]      skip_r;
+
+  // PER-CLASS PARSE STATE
+  logic [NUM_CLASSES-1:0][REC_LANES_W-1:0] rem_r;    // payload lanes left in the record
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]       left_r;   // frame bytes not yet in a cell
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]       len_r;
+  logic [NUM_CLASSES-1:0][2:0]             fill_r;
+  logic [NUM_CLASSES-1:0]                  sof_r;
+  logic [NUM_CLASSES-1:0]                  err_r;
+  logic [NUM_CLASSES-1:0]                  lost_r;   // skipping to a known record start
+  logic [NUM_CLASSES-1:0]                  blind_r;  // record without a trusted header
+  logic [NUM_CLASSES-1:0]                  held_r;   // full cell of a blind record kept back
+  logic [DATA_W-1:0]                       cell_r[NUM_CLASSES];
+
+  assign info = info_r;
+  assign cls  = info.cls;
+
+  // KNOWN RECORD STARTS
+  // A good block names only its first record start. A bad block with a map
+  // names all of them. Lane i of the mask is lane i of the block.
+  logic [LANES:0]       starts;
+  logic [LANE_W:0]      p_start;     // first known start at or after p
+  logic                 p_start_found;
+
+  always_comb begin
+    starts = '0;
+    if (!bad_r) begin
+      if (first_r != '0) begin
+        starts[{1'b0, first_r}] = 1'b1;
+      end
+    end else if (map_valid_r) begin
+      starts[LANES-1:1] = map_r;
+    end
+    p_start       = info.stop;
+    p_start_found = 1'b0;
+    for (int i = LANES - 1; i >= 1; i--) begin
+      if (starts[i] && ((LANE_W + 1)'(i) >= p_r) && ((LANE_W + 1)'(i) < info.stop)) begin
+        p_start       = (LANE_W + 1)'(i);
+        p_start_found = 1'b1;
+      end
+    end
+  end
+
+  // ONE STEP OF THE CURRENT BURST
+  logic [LANE_BITS-1:0]   rec_hdr;
+  logic [LEN_W-1:0]       rec_len;
+  logic                   rec_good;
+  logic                   expect_hdr;
+  logic                   take_hdr;
+  logic                   take_blind;
+  logic                   lose;
+  logic                   blind_eff;
+  logic [LANE_W:0]        q;
+  logic [LANE_W:0]        q_start;       // first known start after the header lane
+  logic                   q_start_found;
+  logic [REC_LANES_W-1:0] rem_eff;
+  logic [LEN_W-1:0]       left_eff;
+  logic                   err_eff;
+  logic [LANE_W:0]        limit;
+  logic [3:0]             n;
+  logic [ROW_LANES-1:0][LANE_BITS-1:0] lanes;
+  logic [DATA_W-1:0]      cell_new;
+  logic                   emit;
+  logic                   eof;
+  logic                   out_ready;
+  logic                   step;
+  logic [LANE_W:0]        p_next;
+  logic [LANE_W:0]        skip_n;
+  logic                   burst_done;
+
+  assign rec_hdr    = burst_r[p_r[LANE_W-1:0]*LANE_BITS+:LANE_BITS];
+  assign rec_len    = rec_hdr[LEN_W-1:0];
+  assign rec_good   = (rec_check(rec_hdr[47:0]) == rec_hdr[63:48])
+                      && (rec_hdr[16:14] == cls)
+                      && (rec_len >= LEN_W'(MIN_FRAME_BYTES))
+                      && (rec_len <= LEN_W'(MAX_FRAME_BYTES));
+  // Next known start after the current lane
+  logic [LANE_W:0]        s1;
+  logic                   s1_found;
+  logic [REC_LANES_W:0]   rec_end;
+  logic                   rec_fits;   // a header in a bad block agrees with the start map
+
+  always_comb begin
+    s1       = info.stop;
+    s1_found = 1'b0;
+    for (int i = LANES - 1; i >= 1; i--) begin
+      if (starts[i] && ((LANE_W + 1)'(i) > p_r) && ((LANE_W + 1)'(i) < info.stop)) begin
+        s1       = (LANE_W + 1)'(i);
+        s1_found = 1'b1;
+      end
+    end
+    rec_end = (REC_LANES_W + 1)'(p_r) + (REC_LANES_W + 1)'(rec_lanes(rec_len));
+    if (s1_found) begin
+      rec_fits = (rec_end == (REC_LANES_W + 1)'(s1));
+    end else if (info.at_commit) begin
+      rec_fits = (rec_end == (REC_LANES_W + 1)'(info.stop));
+    end else begin
+      rec_fits = (rec_end >= (REC_LANES_W + 1)'(LANES));
+    end
+  end
+
+  // A header in a bad block is used only when its length lands on the next
+  // known start. Otherwise the record is delimited by the start map alone.
+  assign expect_hdr = !lost_r[cls] && !blind_r[cls] && (rem_r[cls] == '0);
+  assign take_hdr   = expect_hdr && rec_good
+                      && (!bad_r || (map_valid_r && p_start_found && (p_start == p_r) && rec_fits));
+  assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && p_start_found
+                      && (p_start == p_r);
+  assign lose       = expect_hdr && !take_hdr && !take_blind;
+  assign blind_eff  = blind_r[cls] || take_blind;
+
+  // A blind record ends at the next known start after its header lane
+  assign q_start       = (take_hdr || take_blind) ? s1 : p_start;
+  assign q_start_found = (take_hdr || take_blind) ? s1_found : p_start_found;
+
+  always_comb begin
+    q        = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
+    rem_eff  = take_hdr ? REC_LANES_W'((rec_len + LEN_W'(7)) >> 3) : rem_r[cls];
+    left_eff = take_hdr ? rec_len : left_r[cls];
+    err_eff  = take_hdr ? rec_hdr[17] : (err_r[cls] || take_blind);
+    limit    = blind_eff ? q_start - q : info.stop - q;
+    n = 4'd8 - 4'(fill_r[cls]);
+    if (!blind_eff && ({1'b0, rem_eff} < 12'(n))) begin
+      n = 4'(rem_eff);
+    end
+    if (limit < (LANE_W + 1)'(n)) begin
+      n = 4'(limit);
+    end
+    if (lost_r[cls] || lose) begin
+      n = '0;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < ROW_LANES; k++) begin
+      lanes[k] = burst_r[LANE_W'(q[LANE_W-1:0] - LANE_W'(fill_r[cls]) + LANE_W'(k))*LANE_BITS+:LANE_BITS];
+      cell_new[k*LANE_BITS+:LANE_BITS] =
+          ((4'(k) >= 4'(fill_r[cls])) && (4'(k) < 4'(fill_r[cls]) + n))
+          ? lanes[k] : cell_r[cls][k*LANE_BITS+:LANE_BITS];
+    end
+  end
+
+  always_comb begin
+    if (blind_eff) begin
+      eof = (q + (LANE_W + 1)'(n) == q_start) && (q_start_found || info.at_commit)
+            && !lost_r[cls] && (4'(fill_r[cls]) + n != 4'd0);
+    end else begin
+      eof = (n != '0) && (rem_eff == REC_LANES_W'(n));
+    end
+  end
+
+  // A blind record whose cell fills exactly at the end of a burst may end
+  // right there, which only the next burst of the class can tell. That cell is
+  // kept back and sent, with or without eof, before the next burst is parsed.
+  logic held_emit;
+  logic held_eof;
+  logic defer;
+
+  assign held_emit = held_r[cls] && !lost_r[cls];
+  assign held_eof  = held_emit && p_start_found && (p_start == p_r);
+  assign defer     = blind_eff && !eof && (4'(fill_r[cls]) + n == 4'd8)
+                     && (q + (LANE_W + 1)'(n) == info.stop);
+  assign emit      = held_emit
+                     || (!defer && (eof || ((n != '0) && (4'(fill_r[cls]) + n == 4'd8))));
+  assign step      = active_r && (!emit || out_ready);
+
+  always_comb begin
+    skip_n = '0;
+    p_next = q + (LANE_W + 1)'(n);
+    if (held_emit) begin
+      p_next = p_r;
+    end else if (lost_r[cls]) begin
+      skip_n = p_start - p_r;
+      p_next = p_start;
+    end else if (lose) begin
+      p_next = p_r;
+    end
+  end
+
+  assign burst_done = step && (p_next == info.stop);
+
+  // Cell to writer 1
+  gtm_beat_t out_beat;
+
+  always_comb begin
+    out_beat        = '0;
+    out_beat.sof    = take_hdr || take_blind || sof_r[cls];
+    out_beat.eof    = eof;
+    out_beat.cls    = cls;
+    out_beat.nbytes = blind_eff ? NBYTES_W'({(4'(fill_r[cls]) + n), 3'b000} - 7'd1)
+                                : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
+    out_beat.err    = eof && (err_eff || bad_r);
+    out_beat.data   = cell_new;
+    if (!eof) begin
+      out_beat.nbytes = '1;
+    end
+    if (held_emit) begin
+      out_beat.sof    = sof_r[cls];
+      out_beat.eof    = held_eof;
+      out_beat.nbytes = '1;
+      out_beat.err    = held_eof;
+      out_beat.data   = cell_r[cls];
+    end
+  end
+
+  // STATE UPDATES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loading_r   <= 1'b0;
+      pending_r   <= 1'b0;
+      active_r    <= 1'b0;
+      bad_r       <= 1'b0;
+      map_valid_r <= 1'b0;
+      p_r         <= '0;
+      first_r     <= '0;
+      cells_r     <= '0;
+      skip_r      <= '0;
+      rr_r        <= '0;
+      rem_r       <= '0;
+      left_r      <= '0;
+      len_r       <= '0;
+      fill_r      <= '0;
+      sof_r       <= '0;
+      err_r       <= '0;
+      lost_r      <= '0;
+      blind_r     <= '0;
+      held_r      <= '0;
+    end else begin
+      if (o_load) begin
+        loading_r <= 1'b1;
+        rr_r      <= pick + 1'b1;
+      end
+      if (i_burst_valid) begin
+        loading_r <= 1'b0;
+        pending_r <= 1'b1;
+      end
+      if (start) begin
+        pending_r   <= 1'b0;
+        active_r    <= 1'b1;
+        bad_r       <= i_burst_rerr || !blk_good || (|fail_hit) || range_hit;
+        map_valid_r <= load_map_valid;
+        first_r     <= blk_hdr[15:11];
+        p_r         <= {1'b0, new_info.start};
+        cells_r     <= '0;
+        skip_r      <= '0;
+      end
+      if (step) begin
+        p_r     <= p_next;
+        skip_r  <= skip_r + skip_n;
+        cells_r <= cells_r + 4'(emit);
+        if (burst_done) begin
+          active_r <= 1'b0;
+        end
+        if (held_emit) begin
+          held_r[cls] <= 1'b0;
+          sof_r[cls]  <= 1'b0;
+          if (held_eof) begin
+            blind_r[cls] <= 1'b0;
+          end
+        end else if (lost_r[cls]) begin
+          if (p_start_found || info.at_commit) begin
+            lost_r[cls] <= 1'b0;
+          end
+        end else if (lose) begin
+          lost_r[cls] <= 1'b1;
+        end else begin
+          rem_r[cls]   <= blind_eff ? '0 : rem_eff - REC_LANES_W'(n);
+          blind_r[cls] <= blind_eff && !eof;
+          if (take_hdr || take_blind) begin
+            sof_r[cls] <= 1'b1;
+            len_r[cls] <= take_hdr ? rec_len : '0;
+          end
+          if (blind_eff) begin
+            len_r[cls] <= (take_blind ? '0 : len_r[cls]) + LEN_W'({n, 3'b000});
+          end
+          err_r[cls]  <= err_eff || (bad_r && n != '0);
+          left_r[cls] <= left_eff;
+          fill_r[cls] <= fill_r[cls] + 3'(n);
+          if (emit) begin
+            sof_r[cls]  <= 1'b0;
+            left_r[cls] <= left_eff - LEN_W'(BEAT_BYTES);
+            fill_r[cls] <= '0;
+          end
+          if (defer) begin
+            held_r[cls] <= 1'b1;
+            fill_r[cls] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      map_r   <= load_map;
+      info_r  <= new_info;
+      burst_r <= i_burst;
+    end
+    if (step && !lost_r[cls] && !lose && !held_emit) begin
+      cell_r[cls] <= cell_new;
+    end
+  end
+
+  // Burst completion
+  assign o_done         = burst_done;
+  assign o_done_cls     = cls;
+  assign o_done_cells   = cells_r + 4'(emit);
+  assign o_seg_free     = burst_done && (info.stop == (LANE_W + 1)'(LANES))
+                          && (info.blk[BLK_IN_SEG_W-1:0] == '1);
+  assign o_seg_free_idx = info.seg;
+  // Lost records are counted once per run of skipped lanes, when it ends
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] run_bytes_r;
+  logic [LEN_W:0]                    run_bytes;
+  logic                              run_end;
+
+  assign run_bytes = {1'b0, run_bytes_r[cls]} + (LEN_W + 1)'({skip_n, 3'b000});
+  assign run_end   = step && lost_r[cls] && (p_start_found || info.at_commit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_bytes_r <= '0;
+    end else if (step && lost_r[cls]) begin
+      if (run_end) begin
+        run_bytes_r[cls] <= '0;
+      end else begin
+        run_bytes_r[cls] <= run_bytes[LEN_W] ? '1 : run_bytes[LEN_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    o_lost       = '0;
+    o_lost.valid = run_end;
+    o_lost.cls   = cls;
+    o_lost.bytes = run_bytes[LEN_W] ? '1 : run_bytes[LEN_W-1:0];
+  end
+
+  assign o_skip_valid   = burst_done && (skip_r + skip_n != '0);
+  assign o_skip_cls     = cls;
+  assign o_skip_lanes   = skip_r + skip_n;
+
+  // An entry is retired once a read has covered every lane its write committed
+  always_comb begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      o_fail_clear[e] = burst_done && cur_fail_hit[e] && (info.stop >= i_fail_end[e]);
+    end
+    o_range_clear      = '0;
+    o_range_clear[cls] = burst_done && i_range_valid[cls]
+                         && (cur_to_hi[BLK_W-1]
+                             || ((cur_to_hi == '0) && (info.stop >= i_range_end[cls])));
+  end
+
+  always_comb begin
+    o_hbm_err       = '0;
+    o_hbm_err.valid = step && emit && out_beat.eof && out_beat.err;
+    o_hbm_err.cls   = cls;
+    o_hbm_err.bytes = take_hdr ? rec_len
+                               : (blind_eff ? len_r[cls] + LEN_W'({n, 3'b000}) : len_r[cls]);
+  end
+
+  // OUTPUT QUEUE
+  logic                                  out_push_ready;
+  // Fill level of a FIFO sized so that it is never needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OUT_CNT_W-1:0]                  out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_CLASSES-1:0][OUT_CNT_W-1:0] queued_r;
+  logic                                  out_pop;
+
+  assign out_ready = out_push_ready;
+
+  gtm_fifo #(
+    .WIDTH ($bits(gtm_beat_t)),
+    .DEPTH (OUT_DEPTH)
+  ) u_out (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_push_valid (step && emit),
+    .o_push_ready (out_push_ready),
+    .i_push_data  (out_beat),
+    .o_pop_valid  (o_cell_valid),
+    .i_pop_ready  (i_cell_ready),
+    .o_pop_data   (o_cell),
+    .o_count      (out_count)
+  );
+
+  assign out_pop = o_cell_valid && i_cell_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queued_r[c] <= queued_r[c] + OUT_CNT_W'(step && emit && cls == CLASS_W'(c))
+                       - OUT_CNT_W'(out_pop && o_cell.cls == CLASS_W'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_open[c] = (rem_r[c] != '0) || (fill_r[c] != '0) || (queued_r[c] != '0) || blind_r[c] || held_r[c];
+    end
+  end
+
+  assign o_busy = loading_r || pending_r || active_r || o_cell_valid || (|o_open);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cells_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> o_done_cells <= 4'(BLOCK_CELLS))
+  else $error("gtm_spill_unpack: block completed more cells than reserved");
+  a_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (p_r >= {1'b0, info.start}) && (p_r < info.stop));
+  a_blind_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blind_r[cls] |-> len_r[cls] <= LEN_W'(MAX_FRAME_BYTES + 7))
+  else $error("gtm_spill_unpack: record without header runs past a maximum frame");
+  a_blind_progress: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r && blind_r[cls] && !lost_r[cls] && !held_r[cls] |-> (q_start != q) || (fill_r[cls] != '0))
+  else $error("gtm_spill_unpack: empty record between two known starts");
+  a_cell_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(o_cell));
+`endif
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/spill/gtm_spill_pkg.sv
+rtl/spill/gtm_spill_stage.sv
+rtl/spill/gtm_spill_pack.sv
+rtl/spill/gtm_spill_seg.sv
+rtl/spill/gtm_spill_wr.sv
+rtl/spill/gtm_spill_rd.sv
+rtl/spill/gtm_spill_trk.sv
+rtl/spill/gtm_spill_unpack.sv
+rtl/spill/gtm_spill.sv
