@@ -6,7 +6,7 @@ RTL_F     := rtl/gtm.f
 RTL_SRCS  := $(shell cat $(RTL_F))
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O2 -CFLAGS -O2
-UNITS     := cell adm spill
+UNITS     := cell adm spill ram
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
 .SECONDEXPANSION:
@@ -76,3 +76,10 @@ clean:
 .PHONY: model
 model:
 	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD))/murphi
+
+# FORMAL PROOFS
+FORMAL_BUILD := $(BUILD)/formal
+
+.PHONY: formal
+formal:
+	dv/formal/run.sh $(FORMAL_BUILD)
