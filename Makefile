@@ -7,6 +7,7 @@ RTL_SRCS  := $(shell cat $(RTL_F))
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O2 -CFLAGS -O2
 UNITS     := cell adm spill ram
+MUTANT_JOBS ?= 4
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
 .SECONDEXPANSION:
@@ -83,3 +84,13 @@ FORMAL_BUILD := $(BUILD)/formal
 .PHONY: formal
 formal:
 	dv/formal/run.sh $(FORMAL_BUILD)
+
+# LONG TOP-LEVEL RUNS (outside CI)
+.PHONY: test-top-long
+test-top-long: $(BUILD)/top/Vtb
+	scripts/run_tests.sh $< dv/tests/long_tests.txt $(BUILD)/top/logs-long
+
+# PLANTED FAULTS (deliberate test bugs, each applied to a copy of the tree)
+.PHONY: mutants
+mutants:
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)

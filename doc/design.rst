@@ -37,7 +37,8 @@ Admission to the pools and staging
   and the target discards it; admission does not charge it.
 
 Pool writer 0 (ingress)
-  One beat a cycle at most, never stalls. At ``eof`` the frame is appended to
+  One beat a cycle at most, never stalls. A frame runs from SOF to EOF with no
+  beat of another frame in between. At ``eof`` the frame is appended to
   its class list once its last cell has left the write queue. If ``err`` is set
   the frame's cells are released and the class tail is unchanged.
 
@@ -50,8 +51,21 @@ Pool writer 1 (unpacker, pool B only)
   finds its class held by writer 1 (the spill exit rule guarantees it), and an
   assertion checks that.
 
+  Frames of different classes may interleave on writer 1 at any beat. The
+  unpacker can leave a class-3 frame after any of its cells, write a whole or
+  partial frame of class 5, and return to class 3. Frames of one class never
+  interleave, so a class has at most one open writer-1 frame, and the pool
+  keeps writer 1's open flag, next cell and byte count per class. A beat that
+  is offered and not taken must stay unchanged until it is taken. Frames are
+  appended in the order of their EOF beats, which keeps every class in order,
+  and ``o_wr1_append`` follows the same order.
+
 Pool occupancy
   ``o_class_ready[c]``: class ``c`` has at least one complete frame.
+  ``o_head_bytes[c]``: client bytes of that frame (the one the next dequeue of
+  ``c`` reads), valid while ``o_class_ready[c]`` is high. Both are registered
+  and, in the cycle after a dequeue of ``c`` is accepted, describe the class's
+  following frame.
   ``o_class_cells[c]``: cells held by the class in its list and in a frame
   being written, excluding the pre-allocated empty tail. ``o_free_cells``:
   free cells. ``o_avail_cells`` (signed): free cells less the ingress
@@ -67,7 +81,10 @@ Pool reader
   read a cycle and only in cycles with ``i_rd_en`` high. Each read returns
   within ``POOL_RD_LAT`` cycles, so the scheduler keeps ``i_rd_en`` high only
   while its transmit FIFO has room for that many more beats. Cells are released
-  as they are read.
+  as they are read. A dequeue of any class can be accepted in every cycle in
+  which the command queue has room, including the same class again, so frames
+  of one class are read back to back at one cell a cycle. Every frame read has
+  the length shown on ``o_head_bytes`` when it was dequeued.
 
 Scheduler to admission
   ``o_charge`` pulses once per frame when its last cell has been read, with the
@@ -102,3 +119,94 @@ PFC and the schedulers
   port carries (the span map for local TX, the local map for span TX). XOFF
   vectors from admission are translated the same way into priority enable bits
   (the local map for PFC sent on local TX, the span map for span TX).
+
+Micro-architecture
+------------------
+
+PFC receive and timers
+  The port inputs are registered and parsed in the next stage. The frame type
+  (data, MAC control, PFC, or the dropped tail of a giant) is fixed at the first
+  beat, and data beats reach admission two cycles after the port. Each port has
+  eight 18-bit timers, one per received priority. A phase accumulator with a
+  10-bit fraction adds ``quanta_step`` shifted by the rate, and its carry is
+  the quantum tick. A rate change rescales every running local timer in one
+  cycle (a left shift going faster, a right shift rounding up going slower).
+  The class pause vector is formed from the timers' next values, so the pause
+  reaches the scheduler three cycles after the PFC frame's ``tlast``.
+
+PFC transmit
+  The generator remembers the vector it last advertised and requests a frame
+  on a change or at refresh expiry. The frame is built in the cycle it is
+  offered and goes out through a two-entry FIFO, so ``tready`` reaches only
+  flops. A model of the port at line rate holds back a data frame's first beat
+  until less than two cycles of wire time are queued, which keeps our own PFC
+  frames from building up unseen.
+
+Admission
+  The steering stage decides each frame at SOF straight from the input, and
+  every beat leaves two cycles later or is discarded. The pool-room test
+  subtracts the beats sent in the last ``AVAIL_LAT`` + 2 cycles, because the
+  pool's count lags. The spill bits and the outstanding ring charge sit in the
+  steering stage, so the exit test and a SOF of the same class share one cycle.
+  Counts apply three cycles after their event. The threshold evaluator has
+  three stages (free space and the global tests, the alpha shift and the XON
+  level, then the compare with hysteresis), and every class is evaluated from
+  one snapshot. The ``adm_s2l`` headroom is a three-stage shift-and-add of
+  ``122,500 = 2^17 - 2^13 - 2^8 - 2^7 + 2^2``.
+
+Cell pools
+  Each bank has a 2,048 x 512 data RAM and a 2,048 x 20 link RAM sharing one
+  address. A beat's cell is its class tail at SOF and otherwise the cell
+  allocated with the previous beat. It takes its link cell from the opposite
+  bank's ready queue, or from its own bank when that queue is empty, and is
+  pushed into its bank's eight-entry write queue. A read owns a bank in every
+  cycle it reads it, and the queue head writes in the others, or takes the bank
+  when the queue holds seven entries or its head has waited two cycles. Every
+  EOF enters a 32-entry append FIFO with both banks' push counts and is appended
+  once both banks have written that far. Each bank's 2,048-bit free bitmap is
+  searched in two stages (a group of 64, then the lowest free bit) into a
+  four-entry ready queue, avoiding the two groups searched in the last two
+  cycles so every search finds a cell. An errored writer-0 frame's cells drain
+  back one a cycle from a 144-entry record of its allocations. A frame table
+  indexed by a frame's first cell holds its byte length and the next frame's
+  first cell, and per-class flops hold the head and next frames, so the
+  scheduler sees each head frame's length and a class can be read back to back.
+  The reader's next address comes from the link RAM output through a 3:1
+  multiplexer, which is the critical loop of the pool.
+
+Schedulers
+  The choice of class is registered every cycle and rechecked against the
+  current pause and ready vectors before it is handed to the pool. Strict
+  classes go first (highest class number), and the rest share by deficit round
+  robin. The DRR turn stays on a class while it is eligible with a
+  non-negative deficit. When no eligible class has credit, every eligible DRR
+  class adds its quantum in one cycle. A frame's length is charged when its
+  last beat returns. The transmit FIFO has 16 beats, ``o_rd_en`` reserves room
+  for every read issued in the last ``POOL_RD_LAT`` + 1 cycles, and a frame
+  starts on the port once its EOF or four of its beats are in the FIFO. The
+  queued wire time is counted in sixteenths of a byte from each commit (head
+  frame length plus 24 bytes) and from every PFC frame of our own, and drained
+  at the port rate.
+
+Spill unit
+  Staging is a 256 x 1,024 single-port RAM holding two beats a word, with a
+  descriptor FIFO, and an errored frame is discarded by rolling the write
+  pointer back. The packer handles each staged frame whole: drain-through,
+  hold, drop for want of a segment, or pack. Records are placed in 8-lane
+  groups at the class's lane offset and written row by row into a 32 x 512
+  block store. The write engine reads a block back, puts the block header in
+  lane 0, and issues the burst with one ``AWID``. The committed pointer moves on
+  ``BRESP``. The segment free list is a counter of never-used segments plus a
+  FIFO of freed ones, so reset needs no RAM walk, and the successor table is a
+  single-port RAM. Refill issues at most one read every four cycles in round
+  robin. The tracker has 64 tags, per-class tag lists linked through the tags
+  and a landing buffer of four single-port banks. The unpacker keeps per-class
+  parse state and a partial cell, and delimits records in a bad block with the
+  start maps. Only the clock-gate enable, ``o_ret`` and ``o_evt`` run on the
+  ungated clock, and the enable is forced high in reset.
+
+Registers
+  APB accesses take one wait state. Counters are 64-bit entries in register
+  files updated by a three-stage read-modify-write pipeline with forwarding,
+  and PFC and HBM error counters are flops. A counter reads 0 until its first
+  event after reset (a per-counter valid flop), so no sweep is needed.

@@ -289,37 +289,36 @@ ahead of the new frame is at most the threshold of the port's rate:
      - 14
      - 7.8125
 
-The queued wire time is the scheduler's own estimate, in bytes, of:
+The queued wire time is the scheduler's own count, in bytes, of every
+committed frame that has not yet left the port model. A frame is counted from
+its commit as its client length plus 24, where the length is the one the pool
+shows on ``i_head_bytes`` for the class at the commit. Once its beats are
+handed to PFC insertion the count drains at the line rate of the table. The
+pool gives the length of every head frame, so the count is exact at every
+commit, for any frame mix and however many committed frames are still being
+read.
 
-- the beats in the transmit FIFO, plus 24 for every frame end among them;
-- every committed frame whose last beat has not yet returned from the pool,
-  counted as 152 bytes (two cells and 24) less the bytes of it that have
-  returned, and never less than 24;
-- everything handed to PFC insertion, which is counted in with 24 more per
-  frame and drained at the line rate of the table.
-
-At most three committed frames may be waiting for their last beat, and nothing
-is committed while the frame being returned has shown two beats without its
-end, because it is then known to be longer than the estimate. The
-thresholds come from the 32-cycle budget. A frame committed in cycle 2, the last
-one that cannot see a pause, starts on the port after the queued wire time, one
-PFC frame of our own (84 wire bytes: 2.69, 5.38 and 10.75 cycles) and at most 5
-cycles of insertion slack, buffer latency and port timing, so
+The thresholds come from the 32-cycle budget. A frame committed in cycle 2,
+the last one that cannot see a pause, starts on the port after the queued wire
+time, one PFC frame of our own (84 wire bytes: 2.69, 5.38 and 10.75 cycles)
+and at most 5 cycles of insertion slack, buffer latency and port timing, so
 ``2 + threshold + PFC + 5`` is at most 32. The spacing of our PFC frames leaves
-at most one of them between a commit and the start of the committed frame.
+at most one of them between a commit and the start of the committed frame. The
+bound holds while the MAC takes beats at its line rate.
 
-The bound holds while the MAC takes beats at its line rate, and with one known
-exception. At 50 and 100 Gb/s a frame can be committed before the frames ahead
-of it have returned their last beats, because the pool gives no frame length
-at selection. If one of those frames turns out longer than two cells, its
-extra bytes were not in the estimate and delay the committed frame by their
-wire time. Up to two such frames can be ahead at 100 Gb/s and one at 50 Gb/s,
-so the delay is at most two maximum frames at 100 Gb/s and one at 50 Gb/s.
-With frames of at most two cells the bound is exact. At 25 Gb/s the threshold
-is below 152 bytes, so the scheduler never commits behind an unfinished frame
-there and the bound is exact for every size. Sustaining 65-byte frames at
-100 Gb/s needs about three frames in flight from the pool, which is why the
-scheduler cannot simply wait for each frame's last beat.
+Our own PFC frames are not in the count, because the scheduler does not see
+them. A PFC frame sent shortly before a commit is therefore still ahead of the
+committed frame without being counted. With a MAC that takes beats at line
+rate, the 48-cycle spacing of our PFC frames keeps this to one frame in the
+budget. A MAC that buffers ahead of its line rate lets several of our PFC frames
+queue behind a long frame, and each one delays the committed frame by its wire
+time beyond the bound. Counting every PFC frame offered on the port (the
+``tx_pfc_valid`` event) in the scheduler's port model closes this gap.
+
+Sustaining 65-byte frames at 100 Gb/s needs about three frames in flight from
+the pool, and a threshold of 687 bytes leaves room for seven such frames. At
+most seven committed frames may wait for their last beat. The pool's two-entry
+command queue keeps the number lower, so this limit only guards the counter.
 
 Pool reads and the transmit FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -334,9 +333,11 @@ Pool reads and the transmit FIFO
 - ``o_charge`` pulses in the cycle after the last beat of a frame returns, with
   the class and the client length, and the same length is charged to the
   deficit.
-- The pool's ``o_class_ready`` must already include a dequeue that was accepted
-  in the previous cycle, because the scheduler may hand the same class again in
-  the next cycle.
+- The pool's ``o_class_ready`` and ``o_head_bytes`` must already include a
+  dequeue that was accepted in the previous cycle, because the scheduler may
+  hand the same class again in the next cycle.
+- An assertion checks that every frame read has the length it was committed
+  with.
 
 Port events
 ~~~~~~~~~~~

@@ -530,6 +530,12 @@ read (the first access cycle).
      - ``spill_mode``
      - RO
      - 0
+   * - ``0x0608``
+     - ``SPILL_MODE``
+     - 8
+     - ``clk_en``
+     - RO
+     - 0
    * - ``0x060C``
      - ``SEG_USED``
      - 10:0

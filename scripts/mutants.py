@@ -7,9 +7,11 @@ first operator of OPERATORS that applies to it. Rows are only ever appended.
 
 run: each row is applied to a copy of the tree and its test is built and run.
 A fault is killed when the test fails (a checker, an assertion or the cycle
-watchdog). A build failure is reported as such and is not a kill.
+watchdog). A build failure, a wall-clock time-out or a line that is gone is
+reported as such and is not a kill.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -123,6 +125,17 @@ def draw(args):
     print(f"{len(picked)} rows added to {os.path.relpath(TABLE, ROOT)}")
 
 
+def test_line(suite, test):
+    folder = os.path.join(ROOT, "dv", "tests") if suite == "top" else os.path.join(ROOT, "dv", "unit", suite)
+    listing = "top_tests.txt" if suite == "top" else "tests.txt"
+    with open(os.path.join(folder, listing)) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] == test:
+                return words[1:]
+    raise SystemExit(f"test {suite}:{test} is not in its list")
+
+
 def run_one(row, work):
     tree = os.path.join(work, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
@@ -132,20 +145,30 @@ def run_one(row, work):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
+        shutil.rmtree(tree, ignore_errors=True)
         return "line gone"
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    target, _, test = row["test"].partition(":")
-    build = subprocess.run(["make", "-C", tree, f"BUILD={tree}/build", "JOBS=2", f"{tree}/build/{target}/Vtb"],
+    suite, _, test = row["test"].partition(":")
+    target = "top" if suite == "top" else f"unit-{suite}"
+    binary = f"{tree}/build/{target}/Vtb"
+    build = subprocess.run(["make", "-C", tree, "BUILD=build", "JOBS=2", f"build/{target}/Vtb"],
                            capture_output=True, text=True)
     if build.returncode != 0:
+        shutil.rmtree(tree, ignore_errors=True)
         return "build error"
-    sim = subprocess.run([f"{tree}/build/{target}/Vtb", "+verilator+rand+reset+2", f"+TEST={test}"],
-                         capture_output=True, text=True, timeout=1800)
-    passed = "TEST PASSED" in sim.stdout and sim.returncode == 0 and "Assertion failed" not in sim.stdout + sim.stderr
-    shutil.rmtree(tree, ignore_errors=True)
+    try:
+        sim = subprocess.run([binary, "+verilator+rand+reset+2", f"+TEST={test}"] + test_line(suite, test),
+                             capture_output=True, text=True, timeout=1800)
+        output = sim.stdout + sim.stderr
+        passed = sim.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output \
+            and "Assertion failed" not in output and "%Error" not in output
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
     return "survived" if passed else "killed"
 
 
@@ -153,15 +176,16 @@ def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
     killed = 0
-    bad = 0
-    for row in rows:
-        outcome = run_one(row, work)
+    failed = 0
+    for row, outcome in zip(rows, outcomes):
         print(f"{row['id']} {row['unit']:5} {outcome:11} {row['test']}")
         killed += outcome == "killed"
-        bad += outcome != "killed"
-    print(f"{killed} passed, {bad} failed")
-    return 0 if bad == 0 else 1
+        failed += outcome != "killed"
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -174,6 +198,7 @@ def main():
     p_draw.add_argument("--test", nargs="+", required=True, help="unit=target:test for each unit")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
+    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -253,6 +253,8 @@
 #define GTM_SPILL_MODE_RESET                    0x00000000u
 #define GTM_SPILL_MODE_SPILL_MODE_SHIFT         0u
 #define GTM_SPILL_MODE_SPILL_MODE_MASK          0xFFu
+#define GTM_SPILL_MODE_CLK_EN_SHIFT             8u
+#define GTM_SPILL_MODE_CLK_EN_MASK              0x1u
 
 #define GTM_SEG_USED                            0x060Cu
 #define GTM_SEG_USED_RESET                      0x00000000u

@@ -29,6 +29,7 @@ module gtm_cell
 
   // OCCUPANCY
   output logic [NUM_CLASSES-1:0]                 o_class_ready,  // a complete frame queued
+  output logic [NUM_CLASSES-1:0][LEN_W-1:0]      o_head_bytes,   // length of that frame
   output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells,
   output logic [CELL_CNT_W-1:0]                  o_free_cells,
   input  logic [CELL_CNT_W-1:0]                  i_ext_resv,     // refill reservation
@@ -59,6 +60,7 @@ module gtm_cell
     logic               writer;
     logic               scrapped;  // errored ingress frame, released instead
     logic [LEN_W-1:0]   bytes;
+    logic [IDX_W-1:0]   succ;  // first cell of the class's next frame
     logic [SEQ_W-1:0]   seq0;  // bank pushes up to and including the frame
     logic [SEQ_W-1:0]   seq1;
   } pend_t;
@@ -76,18 +78,29 @@ module gtm_cell
   logic [NUM_CLASSES-1:0][LOCK_W-1:0]     lock_cnt_nxt;
   logic [NUM_CLASSES-1:0]                 lock_owner_r;
   logic [NUM_CLASSES-1:0]                 lock_owner_nxt;
-  logic [NUM_CLASSES-1:0]                 class_ready_r;
 
-  // PER-WRITER STATE
-  logic [1:0][IDX_W-1:0]   wnext_r;  // cell allocated for the writer's next beat
-  logic [1:0][IDX_W-1:0]   wnext_nxt;
-  logic [1:0]              wopen_r;
-  logic [1:0]              wopen_nxt;
-  logic [1:0][CLASS_W-1:0] wclass_r;
+  // WRITER 0 STATE
+  logic [IDX_W-1:0]        wr0_next_r;  // cell allocated for the next beat
+  logic [IDX_W-1:0]        wr0_next_nxt;
+  logic                    wr0_open_r;
+  logic                    wr0_open_nxt;
+  logic [CLASS_W-1:0]      wr0_class_r;
   logic [FCELL_W-1:0]      wr0_cells_r;  // cells of the open ingress frame
   logic [FCELL_W-1:0]      wr0_cells_nxt;
-  logic [LEN_W-1:0]        wr1_bytes_r;
-  logic [LEN_W-1:0]        wr1_bytes;
+  logic [LEN_W-1:0]        wr0_bytes_r;  // bytes of the open frame so far
+  logic [IDX_W-1:0]        wr0_first_r;  // first cell of the open frame
+
+  // WRITER 1 STATE, ONE SET PER CLASS
+  logic [NUM_CLASSES-1:0]            wr1_open_r;
+  logic [NUM_CLASSES-1:0]            wr1_open_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0] wr1_next_r;  // cell allocated for the class's next beat
+  logic [NUM_CLASSES-1:0][IDX_W-1:0] wr1_next_nxt;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] wr1_bytes_r;  // bytes of the open frame so far
+
+  logic [IDX_W-1:0]        wr0_cell;
+  logic [IDX_W-1:0]        wr1_cell;
+  logic [LEN_W-1:0]        frame_bytes;
+  logic [IDX_W-1:0]        frame_first;
 
   // WRITE STAGE
   logic                    wr1_class_held;
@@ -137,6 +150,12 @@ module gtm_cell
   logic [CLASS_W-1:0]      rd_issue_class;
   logic                    deq_take;
 
+  // FRAME TABLE WRITE
+  logic                    frame_we_r;
+  logic [IDX_W-1:0]        frame_first_r;
+  logic [LEN_W-1:0]        frame_bytes_r;
+  logic [IDX_W-1:0]        frame_succ_r;
+
   // APPEND
   pend_t                   pend_in;
   pend_t                   pend_head;
@@ -178,8 +197,11 @@ module gtm_cell
   // CELL AND LINK
   // A frame starts in its class's pre-allocated tail. Every beat takes the
   // cell its successor is written to, from the bank opposite its own unless
-  // that bank has no ready cell.
-  assign wr_cell    = wr_beat.sof ? wtail_r[wr_beat.cls] : wnext_r[wr_sel];
+  // that bank has no ready cell. Writer 1 keeps the next cell of every class
+  // because the unpacker can move to another class at any beat.
+  assign wr0_cell   = i_wr0_beat.sof ? wtail_r[i_wr0_beat.cls] : wr0_next_r;
+  assign wr1_cell   = i_wr1_beat.sof ? wtail_r[i_wr1_beat.cls] : wr1_next_r[i_wr1_beat.cls];
+  assign wr_cell    = wr_sel ? wr1_cell : wr0_cell;
   assign pref_bank  = !wr_cell[0];
   assign alloc_bank = ready_valid[pref_bank] ? pref_bank : !pref_bank;
   assign alloc_cell = {ready_addr[alloc_bank], alloc_bank};
@@ -194,22 +216,30 @@ module gtm_cell
   end
 
   // WRITER STATE
-  assign wr1_bytes = (wr_beat.sof ? '0 : wr1_bytes_r) + LEN_W'(wr_beat.nbytes) + 1'b1;
+  // A writer-1 frame has no first-cell register. It starts in its class
+  // tail, which cannot move before the frame's own EOF.
+  assign frame_bytes = (wr_beat.sof ? '0 : (wr_sel ? wr1_bytes_r[i_wr1_beat.cls] : wr0_bytes_r))
+                     + LEN_W'(wr_beat.nbytes) + 1'b1;
+  assign frame_first = wr_sel ? wtail_r[i_wr1_beat.cls] : (wr_beat.sof ? wr_cell : wr0_first_r);
 
   always_comb begin
-    wnext_nxt     = wnext_r;
-    wopen_nxt     = wopen_r;
+    wr0_next_nxt  = wr0_next_r;
+    wr0_open_nxt  = wr0_open_r;
     wr0_cells_nxt = wr0_cells_r;
+    wr1_next_nxt  = wr1_next_r;
+    wr1_open_nxt  = wr1_open_r;
     wtail_nxt     = wtail_r;
-    if (wr_go) begin
-      wnext_nxt[wr_sel] = alloc_cell;
-      wopen_nxt[wr_sel] = !wr_beat.eof;
-      if (!wr_sel) begin
-        wr0_cells_nxt = wr_beat.eof ? '0 : (wr_beat.sof ? FCELL_W'(1) : wr0_cells_r + 1'b1);
-      end
-      if (wr_beat.eof && !scrapped) begin
-        wtail_nxt[wr_beat.cls] = alloc_cell;
-      end
+    if (wr_go && !wr_sel) begin
+      wr0_next_nxt  = alloc_cell;
+      wr0_open_nxt  = !wr_beat.eof;
+      wr0_cells_nxt = wr_beat.eof ? '0 : (wr_beat.sof ? FCELL_W'(1) : wr0_cells_r + 1'b1);
+    end
+    if (wr_go && wr_sel) begin
+      wr1_next_nxt[wr_beat.cls] = alloc_cell;
+      wr1_open_nxt[wr_beat.cls] = !wr_beat.eof;
+    end
+    if (wr_eof && !scrapped) begin
+      wtail_nxt[wr_beat.cls] = alloc_cell;
     end
   end
 
@@ -218,22 +248,54 @@ module gtm_cell
       for (int c = 0; c < NUM_CLASSES; c++) begin
         wtail_r[c] <= IDX_W'(c);
       end
-      wnext_r     <= '0;
-      wopen_r     <= '0;
-      wclass_r    <= '0;
+      wr0_next_r  <= '0;
+      wr0_open_r  <= 1'b0;
+      wr0_class_r <= '0;
       wr0_cells_r <= '0;
-      wr1_bytes_r <= '0;
+      wr1_next_r  <= '0;
+      wr1_open_r  <= '0;
     end else begin
       wtail_r     <= wtail_nxt;
-      wnext_r     <= wnext_nxt;
-      wopen_r     <= wopen_nxt;
+      wr0_next_r  <= wr0_next_nxt;
+      wr0_open_r  <= wr0_open_nxt;
       wr0_cells_r <= wr0_cells_nxt;
-      if (wr_go) begin
-        wclass_r[wr_sel] <= wr_beat.cls;
+      wr1_next_r  <= wr1_next_nxt;
+      wr1_open_r  <= wr1_open_nxt;
+      if (wr_go && !wr_sel) begin
+        wr0_class_r <= wr_beat.cls;
       end
-      if (wr_go && wr_sel) begin
-        wr1_bytes_r <= wr1_bytes;
+    end
+  end
+
+  // Frame lengths and first cells are only read inside a frame
+  always_ff @(posedge i_clk) begin
+    if (wr_go && !wr_sel) begin
+      wr0_bytes_r <= frame_bytes;
+      if (wr_beat.sof) begin
+        wr0_first_r <= wr_cell;
       end
+    end
+    if (wr_go && wr_sel) begin
+      wr1_bytes_r[wr_beat.cls] <= frame_bytes;
+    end
+  end
+
+  // FRAME TABLE WRITE
+  // Registered to keep the writer select off the table's write port. A
+  // released frame is not written, and its successor starts in the same tail.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_we_r <= 1'b0;
+    end else begin
+      frame_we_r <= wr_eof && !scrapped;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_eof) begin
+      frame_first_r <= frame_first;
+      frame_bytes_r <= frame_bytes;
+      frame_succ_r  <= alloc_cell;
     end
   end
 
@@ -315,27 +377,37 @@ module gtm_cell
   gtm_cell_reader #(
     .IDX_W (IDX_W)
   ) u_reader (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_deq_valid   (i_deq_valid),
-    .i_deq_class   (i_deq_class),
-    .o_deq_ready   (o_deq_ready),
-    .i_rd_en       (i_rd_en),
-    .i_bank_block  (bank_block),
-    .o_bank_read   (bank_read),
-    .o_bank_addr   (bank_addr),
-    .i_bank_data   (bank_data),
-    .i_bank_next   (bank_next),
-    .i_bank_nbytes (bank_nbytes),
-    .i_bank_eof    (bank_eof),
-    .i_bank_err    (bank_err),
-    .o_issue       (rd_issue),
-    .o_issue_cell  (rd_issue_cell),
-    .o_issue_class (rd_issue_class),
-    .o_rel_valid   (rd_rel_valid),
-    .o_rel_cell    (rd_rel_cell),
-    .o_rd_valid    (o_rd_valid),
-    .o_rd_beat     (o_rd_beat)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_frame_we     (frame_we_r),
+    .i_frame_first  (frame_first_r),
+    .i_frame_bytes  (frame_bytes_r),
+    .i_frame_succ   (frame_succ_r),
+    .i_append       (append && !pend_head.scrapped),
+    .i_append_class (pend_head.cls),
+    .i_append_bytes (pend_head.bytes),
+    .i_append_succ  (pend_head.succ),
+    .o_class_ready  (o_class_ready),
+    .o_head_bytes   (o_head_bytes),
+    .i_deq_valid    (i_deq_valid),
+    .i_deq_class    (i_deq_class),
+    .o_deq_ready    (o_deq_ready),
+    .i_rd_en        (i_rd_en),
+    .i_bank_block   (bank_block),
+    .o_bank_read    (bank_read),
+    .o_bank_addr    (bank_addr),
+    .i_bank_data    (bank_data),
+    .i_bank_next    (bank_next),
+    .i_bank_nbytes  (bank_nbytes),
+    .i_bank_eof     (bank_eof),
+    .i_bank_err     (bank_err),
+    .o_issue        (rd_issue),
+    .o_issue_cell   (rd_issue_cell),
+    .o_issue_class  (rd_issue_class),
+    .o_rel_valid    (rd_rel_valid),
+    .o_rel_cell     (rd_rel_cell),
+    .o_rd_valid     (o_rd_valid),
+    .o_rd_beat      (o_rd_beat)
   );
 
   assign deq_take = i_deq_valid && o_deq_ready;
@@ -347,7 +419,8 @@ module gtm_cell
     cls:      wr_beat.cls,
     writer:   wr_sel,
     scrapped: scrapped,
-    bytes:    wr1_bytes,
+    bytes:    frame_bytes,
+    succ:     alloc_cell,
     seq0:     push_seq[0] + SEQ_W'(push[0]),
     seq1:     push_seq[1] + SEQ_W'(push[1])
   };
@@ -414,23 +487,18 @@ module gtm_cell
       cells_r       <= '0;
       lock_cnt_r    <= '0;
       lock_owner_r  <= '0;
-      class_ready_r <= '0;
       wr1_append_r  <= '0;
     end else begin
       frames_r     <= frames_nxt;
       cells_r      <= cells_nxt;
       lock_cnt_r   <= lock_cnt_nxt;
       lock_owner_r <= lock_owner_nxt;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        class_ready_r[c] <= (frames_nxt[c] != '0);
-      end
       wr1_append_r.valid <= HAS_WR1 && append && pend_head.writer;
       wr1_append_r.cls   <= pend_head.cls;
       wr1_append_r.bytes <= pend_head.bytes;
     end
   end
 
-  assign o_class_ready = class_ready_r;
   assign o_class_cells = cells_r;
   assign o_wr1_append  = wr1_append_r;
 
@@ -443,7 +511,7 @@ module gtm_cell
   // which leaves a single subtraction after the writer select.
   assign free_nxt = free_r - CELL_CNT_W'(wr_go) + CELL_CNT_W'(rd_rel_valid)
                   + CELL_CNT_W'(scrap_rel_valid);
-  assign resv_nxt = wopen_nxt[0] ? CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(wr0_cells_nxt) : '0;
+  assign resv_nxt = wr0_open_nxt ? CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(wr0_cells_nxt) : '0;
 
   always_comb begin
     if (!wr_go) begin
@@ -485,20 +553,42 @@ module gtm_cell
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Every cell is free, queued for release, in a class list or open frame,
-  // the one unwritten cell each class holds (its tail, or the next cell of
-  // its open frame), or read and on its way back.
-  logic [CELL_CNT_W+3:0] cells_total;
-  logic                  conserved;
+  // the one unwritten cell each class holds, or read and on its way back.
+  // That cell is the class tail while no frame of the class is open, else
+  // the next cell of the open frame. Writer 1 can have a frame open in every
+  // class at once, so the unwritten cells must also be distinct and no class
+  // may be open on both writers.
+  logic [CELL_CNT_W+3:0]             cells_total;
+  logic [NUM_CLASSES-1:0]            wr0_open_class;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0] unwritten_cell;
+  logic                              unwritten_distinct;
+  logic                              conserved;
 
   always_comb begin
     cells_total = (CELL_CNT_W+4)'(free_r) + (CELL_CNT_W+4)'(scrap_held)
-                + (CELL_CNT_W+4)'(rd_rel_valid) + (CELL_CNT_W+4)'(scrap_rel_valid)
-                + (CELL_CNT_W+4)'(NUM_CLASSES);
+                + (CELL_CNT_W+4)'(rd_rel_valid) + (CELL_CNT_W+4)'(scrap_rel_valid);
+    unwritten_distinct = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      cells_total += (CELL_CNT_W+4)'(cells_r[c]);
+      wr0_open_class[c] = wr0_open_r && (wr0_class_r == CLASS_W'(c));
+      if (wr1_open_r[c]) begin
+        unwritten_cell[c] = wr1_next_r[c];
+      end else if (wr0_open_class[c]) begin
+        unwritten_cell[c] = wr0_next_r;
+      end else begin
+        unwritten_cell[c] = wtail_r[c];
+      end
+      cells_total += (CELL_CNT_W+4)'(cells_r[c]) + (CELL_CNT_W+4)'(1);
+    end
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      for (int j = i + 1; j < NUM_CLASSES; j++) begin
+        if (unwritten_cell[i] == unwritten_cell[j]) begin
+          unwritten_distinct = 1'b0;
+        end
+      end
     end
     conserved = (cells_total == (CELL_CNT_W+4)'(NUM_CELLS))
-             && (free_r == CELL_CNT_W'(bank_free[0]) + CELL_CNT_W'(bank_free[1]));
+             && (free_r == CELL_CNT_W'(bank_free[0]) + CELL_CNT_W'(bank_free[1]))
+             && ((wr0_open_class & wr1_open_r) == '0) && unwritten_distinct;
   end
 
 `ifndef FORMAL
@@ -531,24 +621,82 @@ module gtm_cell
   end
 
   a_wr0_framing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr0_valid |-> (i_wr0_beat.sof == !wopen_r[0])
-                    && (i_wr0_beat.sof || i_wr0_beat.cls == wclass_r[0]));
+    i_wr0_valid |-> (i_wr0_beat.sof == !wr0_open_r)
+                    && (i_wr0_beat.sof || i_wr0_beat.cls == wr0_class_r));
 
+  // Writer 1 may change class at any beat, with one open frame per class
   a_wr1_framing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr1_valid && o_wr1_ready |-> (i_wr1_beat.sof == !wopen_r[1])
-                                   && (i_wr1_beat.sof || i_wr1_beat.cls == wclass_r[1]));
+    i_wr1_valid && o_wr1_ready |-> i_wr1_beat.sof == !wr1_open_r[i_wr1_beat.cls])
+  else $error("gtm_cell: writer-1 %s for class %0d", i_wr1_beat.sof ? "SOF inside a frame" : "beat outside a frame", i_wr1_beat.cls);
 
   a_one_writer_per_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_go && wr_beat.sof |-> !(wopen_r[!wr_sel] && wclass_r[!wr_sel] == wr_beat.cls));
+    wr_go && wr_beat.sof |-> (wr_sel ? !wr0_open_class[wr_beat.cls] : !wr1_open_r[wr_beat.cls]));
 
   a_frame_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr0_valid && !i_wr0_beat.eof |-> int'(wr0_cells_r) < FRAME_CELLS - 1);
+
+  a_wr1_frame_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr1_valid && o_wr1_ready && !i_wr1_beat.sof && !i_wr1_beat.eof
+    |-> int'(wr1_bytes_r[i_wr1_beat.cls]) <= (FRAME_CELLS - 2) * BEAT_BYTES);
+
+  // The frame table takes a writer-1 frame's first cell from the class tail
+  logic [NUM_CLASSES-1:0][IDX_W-1:0] wr1_first_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (wr_go && wr_sel && wr_beat.sof) begin
+      wr1_first_seen_r[wr_beat.cls] <= wr_cell;
+    end
+  end
+
+  a_wr1_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_eof && wr_sel && !wr_beat.sof |-> frame_first == wr1_first_seen_r[wr_beat.cls]);
 
   a_full_cells: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_go && !wr_beat.eof |-> wr_beat.nbytes == NBYTES_W'(BEAT_BYTES - 1));
 
   a_deq_has_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deq_take |-> frames_r[i_deq_class] != '0);
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_ready_checks
+    a_ready_frames: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_class_ready[c] == (frames_r[c] != '0));
+  end
+
+  // Lengths presented at each dequeue, in read order. Every frame read must
+  // have the length its class showed on o_head_bytes when it was dequeued.
+  logic [LEN_W-1:0] deq_bytes_q[$];
+  logic [LEN_W-1:0] read_bytes_r;
+  logic [LEN_W-1:0] read_bytes;
+  logic [LEN_W-1:0] deq_bytes_head;
+
+  assign read_bytes     = (o_rd_beat.sof ? '0 : read_bytes_r) + LEN_W'(o_rd_beat.nbytes) + 1'b1;
+  logic deq_bytes_known;
+
+  always_comb begin
+    deq_bytes_known = (deq_bytes_q.size() != 0);
+    deq_bytes_head = deq_bytes_known ? deq_bytes_q[0] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_bytes_q.delete();
+      read_bytes_r <= '0;
+    end else begin
+      if (o_rd_valid) begin
+        read_bytes_r <= read_bytes;
+        if (o_rd_beat.eof) begin
+          void'(deq_bytes_q.pop_front());
+        end
+      end
+      if (deq_take) begin
+        deq_bytes_q.push_back(o_head_bytes[i_deq_class]);
+      end
+    end
+  end
+
+  a_read_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_valid && o_rd_beat.eof |-> deq_bytes_known && (read_bytes == deq_bytes_head))
+  else $error("gtm_cell: frame of %0d bytes read, %0d shown at its dequeue", read_bytes, deq_bytes_head);
 
   a_append_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     append |-> lock_cnt_r[pend_head.cls] != '0);

@@ -3,39 +3,56 @@ module gtm_cell_reader
   import gtm_pkg::*;
 #(
   parameter int IDX_W = 12,
-  localparam int ADDR_W = IDX_W - 1
+  localparam int ADDR_W = IDX_W - 1,
+  localparam int NUM_CELLS = 1 << IDX_W
 ) (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+
+  // FRAME TABLE WRITE, ONE PER COMPLETE FRAME
+  input  logic                              i_frame_we,
+  input  logic [IDX_W-1:0]                  i_frame_first,
+  input  logic [LEN_W-1:0]                  i_frame_bytes,
+  input  logic [IDX_W-1:0]                  i_frame_succ,   // first cell of the class's next frame
+
+  // APPEND
+  input  logic                              i_append,
+  input  logic [CLASS_W-1:0]                i_append_class,
+  input  logic [LEN_W-1:0]                  i_append_bytes,
+  input  logic [IDX_W-1:0]                  i_append_succ,
+
+  // HEAD FRAMES
+  output logic [NUM_CLASSES-1:0]            o_class_ready,
+  output logic [NUM_CLASSES-1:0][LEN_W-1:0] o_head_bytes,
 
   // FRAME COMMANDS
-  input  logic                             i_deq_valid,
-  input  logic [CLASS_W-1:0]               i_deq_class,
-  output logic                             o_deq_ready,
+  input  logic                              i_deq_valid,
+  input  logic [CLASS_W-1:0]                i_deq_class,
+  output logic                              o_deq_ready,
 
   // BANK READ PORTS
-  input  logic                             i_rd_en,
-  input  logic [1:0]                       i_bank_block,
-  output logic [1:0]                       o_bank_read,
-  output logic [ADDR_W-1:0]                o_bank_addr,
-  input  logic [1:0][DATA_W-1:0]           i_bank_data,
-  input  logic [1:0][IDX_W-1:0]            i_bank_next,
-  input  logic [1:0][NBYTES_W-1:0]         i_bank_nbytes,
-  input  logic [1:0]                       i_bank_eof,
-  input  logic [1:0]                       i_bank_err,
+  input  logic                              i_rd_en,
+  input  logic [1:0]                        i_bank_block,
+  output logic [1:0]                        o_bank_read,
+  output logic [ADDR_W-1:0]                 o_bank_addr,
+  input  logic [1:0][DATA_W-1:0]            i_bank_data,
+  input  logic [1:0][IDX_W-1:0]             i_bank_next,
+  input  logic [1:0][NBYTES_W-1:0]          i_bank_nbytes,
+  input  logic [1:0]                        i_bank_eof,
+  input  logic [1:0]                        i_bank_err,
 
   // ISSUED CELL
-  output logic                             o_issue,
-  output logic [IDX_W-1:0]                 o_issue_cell,
-  output logic [CLASS_W-1:0]               o_issue_class,
+  output logic                              o_issue,
+  output logic [IDX_W-1:0]                  o_issue_cell,
+  output logic [CLASS_W-1:0]                o_issue_class,
 
   // RELEASE
-  output logic                             o_rel_valid,
-  output logic [IDX_W-1:0]                 o_rel_cell,
+  output logic                              o_rel_valid,
+  output logic [IDX_W-1:0]                  o_rel_cell,
 
   // BEATS
-  output logic                             o_rd_valid,
-  output gtm_beat_t                        o_rd_beat
+  output logic                              o_rd_valid,
+  output gtm_beat_t                         o_rd_beat
 );
 
   logic [NUM_CLASSES-1:0][IDX_W-1:0] head_r;  // first cell of the oldest unread frame
@@ -69,6 +86,39 @@ module gtm_cell_reader
   logic [IDX_W-1:0]     rel_cell_r;
   logic                 rd_valid_r;
   gtm_beat_t            rd_beat_r;
+
+  // FRAME LIST
+  // Every class keeps its oldest two frames (head and next) in flops. Older
+  // frames are only in the frame table, found through link_r.
+  typedef struct packed {
+    logic [LEN_W-1:0] bytes;
+    logic [IDX_W-1:0] succ;
+  } frame_entry_t;
+
+  localparam int ENTRY_W = $bits(frame_entry_t);
+
+  logic                                   deq_take;
+  logic [NUM_CLASSES-1:0]                 head_valid_r;
+  logic [NUM_CLASSES-1:0]                 head_valid_nxt;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes_r;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes_nxt;
+  logic [NUM_CLASSES-1:0]                 next_valid_r;
+  logic [NUM_CLASSES-1:0]                 next_valid_nxt;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      next_bytes_r;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      next_bytes_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W:0]        stored_r;  // frames held only in the table
+  logic [NUM_CLASSES-1:0][IDX_W:0]        stored_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      link_r;  // first cell of the oldest frame not in flops
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      link_nxt;
+  logic [NUM_CLASSES-1:0]                 returned;
+  logic [NUM_CLASSES-1:0]                 direct;
+  logic                                   fetch;
+  logic [IDX_W-1:0]                       fetch_addr;
+  logic                                   fetch_valid_r;  // table read issued last cycle
+  logic [CLASS_W-1:0]                     fetch_class_r;
+  frame_entry_t                           fetch_entry;
+  logic [ENTRY_W-1:0]                     fetch_bits;
+  frame_entry_t                           table_entry;
 
   // COMMAND QUEUE
   // Two entries let the next frame start in the cycle after the last cell
@@ -158,6 +208,123 @@ module gtm_cell_reader
     end
   end
 
+  // FRAME TABLE
+  // Indexed by a frame's first cell. An entry is written no later than the
+  // cycle its frame is appended and read only in a later cycle, and its first
+  // cell is not released before the read, so no bypass is needed.
+  assign table_entry = '{bytes: i_frame_bytes, succ: i_frame_succ};
+
+  gtm_rf_1r1w #(
+    .DEPTH (NUM_CELLS),
+    .WIDTH (ENTRY_W)
+  ) u_frames (
+    .i_clk   (i_clk),
+    .i_we    (i_frame_we),
+    .i_waddr (i_frame_first),
+    .i_wdata (table_entry),
+    .i_re    (fetch),
+    .i_raddr (fetch_addr),
+    .o_rdata (fetch_bits)
+  );
+
+  assign fetch_entry = frame_entry_t'(fetch_bits);
+
+  // HEAD AND NEXT FRAMES
+  // A class with frames in the table always has two frames in flops or in
+  // the read returning now, so only a dequeue can open a slot and at most one
+  // table read a cycle is needed. Its result is taken in the next cycle, and
+  // when the same class is dequeued again then, the following read uses the
+  // link that is just returning.
+  assign deq_take   = i_deq_valid && o_deq_ready;
+  assign fetch      = deq_take && (stored_r[i_deq_class] != '0);
+  assign fetch_addr = (fetch_valid_r && (fetch_class_r == i_deq_class)) ? fetch_entry.succ
+                                                                        : link_r[i_deq_class];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic             second_valid;
+      logic [LEN_W-1:0] second_bytes;
+
+      returned[c]  = fetch_valid_r && (fetch_class_r == CLASS_W'(c));
+      second_valid = next_valid_r[c] || returned[c];
+      second_bytes = next_valid_r[c] ? next_bytes_r[c] : fetch_entry.bytes;
+
+      // dequeue
+      if (deq_take && (i_deq_class == CLASS_W'(c))) begin
+        head_valid_nxt[c] = second_valid;
+        head_bytes_nxt[c] = second_bytes;
+        next_valid_nxt[c] = 1'b0;
+        next_bytes_nxt[c] = next_bytes_r[c];
+      end else begin
+        head_valid_nxt[c] = head_valid_r[c];
+        head_bytes_nxt[c] = head_bytes_r[c];
+        next_valid_nxt[c] = second_valid;
+        next_bytes_nxt[c] = second_bytes;
+      end
+
+      // append straight into a free slot while the table holds none
+      direct[c] = i_append && (i_append_class == CLASS_W'(c)) && (stored_r[c] == '0)
+               && !(head_valid_nxt[c] && next_valid_nxt[c]);
+      if (direct[c]) begin
+        if (!head_valid_nxt[c]) begin
+          head_valid_nxt[c] = 1'b1;
+          head_bytes_nxt[c] = i_append_bytes;
+        end else begin
+          next_valid_nxt[c] = 1'b1;
+          next_bytes_nxt[c] = i_append_bytes;
+        end
+      end
+
+      stored_nxt[c] = stored_r[c];
+      if (i_append && (i_append_class == CLASS_W'(c)) && !direct[c]) begin
+        stored_nxt[c] = stored_nxt[c] + 1'b1;
+      end
+      if (fetch && (i_deq_class == CLASS_W'(c))) begin
+        stored_nxt[c] = stored_nxt[c] - 1'b1;
+      end
+
+      if (direct[c]) begin
+        link_nxt[c] = i_append_succ;
+      end else if (returned[c]) begin
+        link_nxt[c] = fetch_entry.succ;
+      end else begin
+        link_nxt[c] = link_r[c];
+      end
+    end
+  end
+
+  // The first frame of each class starts at its reset tail, cell number class
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= '0;
+      next_valid_r  <= '0;
+      stored_r      <= '0;
+      fetch_valid_r <= 1'b0;
+      fetch_class_r <= '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        link_r[c] <= IDX_W'(c);
+      end
+    end else begin
+      head_valid_r  <= head_valid_nxt;
+      next_valid_r  <= next_valid_nxt;
+      stored_r      <= stored_nxt;
+      link_r        <= link_nxt;
+      fetch_valid_r <= fetch;
+      if (fetch) begin
+        fetch_class_r <= i_deq_class;
+      end
+    end
+  end
+
+  // Lengths of empty slots are never used
+  always_ff @(posedge i_clk) begin
+    head_bytes_r <= head_bytes_nxt;
+    next_bytes_r <= next_bytes_nxt;
+  end
+
+  assign o_class_ready = head_valid_r;
+  assign o_head_bytes  = head_bytes_r;
+
   // BEAT OUTPUT
   always_ff @(posedge i_clk) begin
     if (rd1_valid_r) begin
@@ -188,6 +355,21 @@ module gtm_cell_reader
     cmd_valid == (cmd_count != '0));
   a_known_cell: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> !$isunknown(read_cell));
+  a_deq_head_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_take |-> head_valid_r[i_deq_class]);
+  a_known_fetch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch |-> !$isunknown(fetch_addr));
+  a_known_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r[i_deq_class] |-> !$isunknown(head_bytes_r[i_deq_class]));
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_list_checks
+    a_slots_packed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_valid_r[c] |-> head_valid_r[c]);
+    a_return_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      returned[c] |-> head_valid_r[c] && !next_valid_r[c]);
+    a_table_behind_slots: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stored_r[c] != '0) |-> (32'(head_valid_r[c]) + 32'(next_valid_r[c]) + 32'(returned[c]) == 2));
+  end
 `endif
 `endif
 

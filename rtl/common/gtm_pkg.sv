@@ -35,7 +35,6 @@ package gtm_pkg;
   // PAUSE AND PFC
   localparam int PAUSE_TIME_W = 16;
   localparam int PAUSE_TIMER_W = 18;
-  localparam int MIN_PAUSE_TIME = 512;
   localparam int QUANTA_STEP_W = 11;
   localparam int QUANTA_FRAC_W = 10;  // phase accumulator fraction, 1/1024 quantum
   localparam int QUANTA_STEP_DEFAULT = 500;  // 2.5 ns over 5.12 ns at 100 Gb/s
@@ -49,7 +48,6 @@ package gtm_pkg;
   localparam int HBM_ADDR_W = 40;
   localparam int HBM_ID_W = 6;
   localparam int HBM_TAGS = 64;
-  localparam int HBM_BURST_BYTES = 256;
   localparam int HBM_BURST_BEATS = 4;
   localparam int SEG_BYTES = 65536;
   localparam int SEG_MAX = 1024;
@@ -172,6 +170,7 @@ package gtm_pkg;
     logic [NUM_CLASSES-1:0]                 l2s_xoff;
     logic [NUM_CLASSES-1:0]                 s2l_xoff;
     logic [NUM_CLASSES-1:0]                 spill_mode;
+    logic                                   spill_clk_en;  // spill unit clock enabled
     logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] l2s_use;      // cells
     logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] s2l_use;      // bytes
     logic [BYTE_CNT_W-1:0]                  l2s_total;

@@ -240,7 +240,7 @@ module gtm_regs_cfg
       end
       ADDR_SPILL_MODE: begin
         read_only = 1'b1;
-        current   = 32'(i_status.spill_mode);
+        current   = 32'({i_status.spill_clk_en, i_status.spill_mode});
       end
       ADDR_SEG_USED: begin
         read_only = 1'b1;

@@ -2,43 +2,45 @@
 module gtm_sched
   import gtm_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
   // The port configuration also holds the PFC fields used by gtm_pfc
   /* verilator lint_off UNUSEDSIGNAL */
-  input  gtm_port_cfg_t          i_port_cfg,
+  input  gtm_port_cfg_t                     i_port_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  gtm_rate_e              i_rate,
-  input  logic [NUM_CLASSES-1:0] i_pause,
+  input  gtm_rate_e                         i_rate,
+  input  logic [NUM_CLASSES-1:0]            i_pause,
+  input  logic                              i_pfc_sent,  // a PFC frame of our own went out
 
   // CELL POOL READER
-  input  logic [NUM_CLASSES-1:0] i_class_ready,
-  output logic                   o_deq_valid,
-  output logic [CLASS_W-1:0]     o_deq_class,
-  input  logic                   i_deq_ready,
-  output logic                   o_rd_en,
-  input  logic                   i_rd_valid,
-  input  gtm_beat_t              i_rd_beat,
+  input  logic [NUM_CLASSES-1:0]            i_class_ready,
+  input  logic [NUM_CLASSES-1:0][LEN_W-1:0] i_head_bytes,
+  output logic                              o_deq_valid,
+  output logic [CLASS_W-1:0]                o_deq_class,
+  input  logic                              i_deq_ready,
+  output logic                              o_rd_en,
+  input  logic                              i_rd_valid,
+  input  gtm_beat_t                         i_rd_beat,
 
   // CREDIT TO ADMISSION
-  output gtm_frame_evt_t         o_charge,
+  output gtm_frame_evt_t                    o_charge,
 
   // TRANSMIT STREAM TOWARD PFC INSERTION
-  output logic                   o_tx_valid,
-  input  logic                   i_tx_ready,
-  output gtm_beat_t              o_tx_beat
+  output logic                              o_tx_valid,
+  input  logic                              i_tx_ready,
+  output gtm_beat_t                         o_tx_beat
 );
 
   localparam int FIFO_DEPTH = 16;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int START_BEATS = 4;
-  localparam int UNSIZED_MAX = 3;  // committed frames whose last beat has not returned
-  localparam int UNSIZED_W = $clog2(UNSIZED_MAX + 1);
+  localparam int INFLIGHT_MAX = 7;  // committed frames whose last beat has not returned
+  localparam int INFLIGHT_W = $clog2(INFLIGHT_MAX + 1);
   localparam int HIST_LEN = POOL_RD_LAT + 1;
   localparam int HIST_W = $clog2(HIST_LEN + 1);
   localparam int FRAC_W = 4;  // wire bytes are kept in sixteenths
+  localparam int PFC_WIRE_BYTES = MIN_FRAME_BYTES + WIRE_OVERHEAD_BYTES;
   localparam int WIRE_W = 18;
-  localparam int PROVISIONAL_BYTES = 2 * BEAT_BYTES + WIRE_OVERHEAD_BYTES;
 
   // Queued wire time allowed at commit, in bytes, and line rate in
   // sixteenths of a byte a cycle at 400 MHz
@@ -57,12 +59,11 @@ module gtm_sched
   logic                    commit;
   logic [WIRE_W-1:0]       threshold;
   logic [WIRE_W-1:0]       drain_rate;
+  logic [WIRE_W-1:0]       commit_wire;  // wire bytes of the selected head frame
 
   // FRAMES IN FLIGHT FROM THE POOL
-  logic [UNSIZED_W-1:0]    unsized_r;
-  logic [UNSIZED_W-1:0]    unsized_nxt;
-  logic [1:0]              arrive_idx_r;  // beat of the arriving frame, saturates at 2
-  logic [1:0]              arrive_idx_nxt;
+  logic [INFLIGHT_W-1:0]   inflight_r;
+  logic [INFLIGHT_W-1:0]   inflight_nxt;
   logic [LEN_W-1:0]        arrive_bytes_r;
   logic [LEN_W-1:0]        arrive_bytes_nxt;
   logic [LEN_W-1:0]        beat_bytes;
@@ -75,11 +76,9 @@ module gtm_sched
   logic [WIRE_W-1:0]       queued_base;
   logic [WIRE_W-1:0]       downstream_r;  // handed to PFC insertion, not yet on the wire
   logic [WIRE_W-1:0]       downstream_nxt;
+  logic [WIRE_W-1:0]       pfc_add;
   logic [WIRE_W-1:0]       drain;
-  logic [WIRE_W-1:0]       arrive_add;
-  logic [WIRE_W-1:0]       arrive_sub;
   logic [WIRE_W-1:0]       pop_add;
-  logic [LEN_W-1:0]        unused_bytes;  // of the two provisional cells, at a short frame's end
   logic [LEN_W-1:0]        pop_bytes;
 
   // READ CONTROL
@@ -139,8 +138,7 @@ module gtm_sched
   // request is raised only when the pool can take it at once, because a
   // request left waiting would have to be held even after its class was
   // paused. The pool's ready does not depend on the request.
-  assign commit_ok   = (queued_r <= threshold) && (unsized_r < UNSIZED_W'(UNSIZED_MAX)) &&
-                       (arrive_idx_r != 2'd2 || unsized_r == '0);
+  assign commit_ok   = (queued_r <= threshold) && (inflight_r != INFLIGHT_W'(INFLIGHT_MAX));
   assign o_deq_valid = sel_valid && eligible[sel_class] && commit_ok && i_deq_ready;
   assign o_deq_class = sel_class;
   assign commit      = o_deq_valid;
@@ -150,16 +148,13 @@ module gtm_sched
   assign frame_bytes = arrive_bytes_r + beat_bytes;
 
   always_comb begin
-    unsized_nxt      = unsized_r + UNSIZED_W'(commit);
-    arrive_idx_nxt   = arrive_idx_r;
+    inflight_nxt     = inflight_r + INFLIGHT_W'(commit);
     arrive_bytes_nxt = arrive_bytes_r;
     if (i_rd_valid) begin
       if (i_rd_beat.eof) begin
-        unsized_nxt      = unsized_nxt - 1'b1;
-        arrive_idx_nxt   = '0;
+        inflight_nxt     = inflight_nxt - 1'b1;
         arrive_bytes_nxt = '0;
       end else begin
-        arrive_idx_nxt   = (arrive_idx_r == 2'd2) ? 2'd2 : arrive_idx_r + 1'b1;
         arrive_bytes_nxt = frame_bytes;
       end
     end
@@ -167,13 +162,11 @@ module gtm_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unsized_r      <= '0;
-      arrive_idx_r   <= '0;
+      inflight_r     <= '0;
       arrive_bytes_r <= '0;
       charge_r       <= '0;
     end else begin
-      unsized_r      <= unsized_nxt;
-      arrive_idx_r   <= arrive_idx_nxt;
+      inflight_r     <= inflight_nxt;
       arrive_bytes_r <= arrive_bytes_nxt;
       charge_r       <= '{valid: i_rd_valid && i_rd_beat.eof, cls: i_rd_beat.cls, bytes: frame_bytes};
     end
@@ -182,34 +175,27 @@ module gtm_sched
   assign o_charge = charge_r;
 
   // QUEUED WIRE TIME
-  assign unused_bytes = ((arrive_idx_r == 2'd0) ? LEN_W'(2 * BEAT_BYTES) : LEN_W'(BEAT_BYTES)) - beat_bytes;
-  assign pop_bytes    = LEN_W'(fifo_head.nbytes) + LEN_W'(1) +
-                        (fifo_head.eof ? LEN_W'(WIRE_OVERHEAD_BYTES) : LEN_W'(0));
+  // A frame counts in full from its commit, with the length the pool shows
+  // for the class's head frame, until the port model has drained it.
+  assign pop_bytes   = LEN_W'(fifo_head.nbytes) + LEN_W'(1) +
+                       (fifo_head.eof ? LEN_W'(WIRE_OVERHEAD_BYTES) : LEN_W'(0));
+  assign commit_wire = (WIRE_W'(i_head_bytes[sel_class]) + WIRE_W'(WIRE_OVERHEAD_BYTES)) << FRAC_W;
 
-  // A committed frame counts two cells and its overhead until its beats
-  // return. Bytes past the second cell are added as they come, and the part
-  // of the two cells that a short frame does not use is returned at its end.
   always_comb begin
-    arrive_add = '0;
-    arrive_sub = '0;
-    if (i_rd_valid && (arrive_idx_r == 2'd2)) begin
-      arrive_add = WIRE_W'(beat_bytes) << FRAC_W;
-    end
-    if (i_rd_valid && i_rd_beat.eof && (arrive_idx_r != 2'd2)) begin
-      arrive_sub = WIRE_W'(unused_bytes) << FRAC_W;
-    end
-
     pop_add = '0;
     if (fifo_pop) begin
       pop_add = WIRE_W'(pop_bytes) << FRAC_W;
     end
 
+    // Our own PFC frames take wire time ahead of every queued frame
+    pfc_add = i_pfc_sent ? WIRE_W'(PFC_WIRE_BYTES << FRAC_W) : '0;
+
     drain          = (downstream_r < drain_rate) ? downstream_r : drain_rate;
-    downstream_nxt = downstream_r + pop_add - drain;
+    downstream_nxt = downstream_r + pop_add + pfc_add - drain;
 
     // The commit arrives late in the cycle, so it is added last
-    queued_base = queued_r + arrive_add - arrive_sub - drain;
-    queued_nxt  = queued_base + (commit ? WIRE_W'(PROVISIONAL_BYTES << FRAC_W) : '0);
+    queued_base = queued_r + pfc_add - drain;
+    queued_nxt  = queued_base + (commit ? commit_wire : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -295,11 +281,14 @@ module gtm_sched
   a_deq_not_paused: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid |-> !i_pause[o_deq_class]);
   a_beat_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> (unsized_r != '0));
+    i_rd_valid |-> (inflight_r != '0));
   a_beat_sof: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> (i_rd_beat.sof == (arrive_bytes_r == '0)));
-  a_unsized_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (unsized_r != UNSIZED_W'(UNSIZED_MAX)));
+  a_inflight_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit |-> (inflight_r != INFLIGHT_W'(INFLIGHT_MAX)));
+  a_head_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit |-> (i_head_bytes[o_deq_class] != '0)
+               && (i_head_bytes[o_deq_class] <= LEN_W'(MAX_FRAME_CELLS * BEAT_BYTES)));
   a_fifo_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> fifo_push_ready);
   a_no_underrun: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -310,6 +299,35 @@ module gtm_sched
     queued_r >= downstream_r);
   a_frame_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_charge.valid |-> (o_charge.bytes <= LEN_W'(MAX_FRAME_CELLS * BEAT_BYTES)) && (o_charge.bytes != '0));
+
+  // Every frame read must have the length it was committed with, or the
+  // queued wire time and the pause reaction bound are wrong.
+  logic [LEN_W-1:0] commit_bytes_q[$];
+  logic [LEN_W-1:0] commit_bytes_head;
+
+  logic commit_bytes_known;
+
+  always_comb begin
+    commit_bytes_known = (commit_bytes_q.size() != 0);
+    commit_bytes_head = commit_bytes_known ? commit_bytes_q[0] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_bytes_q.delete();
+    end else begin
+      if (charge_r.valid) begin
+        void'(commit_bytes_q.pop_front());
+      end
+      if (commit) begin
+        commit_bytes_q.push_back(i_head_bytes[o_deq_class]);
+      end
+    end
+  end
+
+  a_committed_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_charge.valid |-> commit_bytes_known && (o_charge.bytes == commit_bytes_head))
+  else $error("gtm_sched: frame of %0d bytes read, committed with %0d", o_charge.bytes, commit_bytes_head);
 `endif
 
 endmodule

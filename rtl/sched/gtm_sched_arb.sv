@@ -100,7 +100,8 @@ module gtm_sched_arb
         deficit_base[c] = '0;
       end
       charge[c] = '0;
-      if (i_charge_valid && (i_charge_class == CLASS_W'(c))) begin
+      // Strict classes never receive a quantum, so they are never charged
+      if (i_charge_valid && (i_charge_class == CLASS_W'(c)) && !i_strict[c]) begin
         charge[c] = DEFICIT_W'(i_charge_bytes);
       end
       deficit_plain[c]  = deficit_base[c] - charge[c];

@@ -113,6 +113,7 @@ module gtm_top
 
   // POOLS
   logic [NUM_CLASSES-1:0]                 pa_class_ready;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      pa_head_bytes;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pa_class_cells;
   logic [CELL_CNT_W-1:0]                  pa_free;
   logic signed [AVAIL_W-1:0]              pa_avail;
@@ -125,6 +126,7 @@ module gtm_top
   logic                                   pa_wr1_ready_unused;
   gtm_frame_evt_t                         pa_wr1_append_unused;
   logic [NUM_CLASSES-1:0]                 pb_class_ready;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      pb_head_bytes;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_class_cells;
   logic [CELL_CNT_W-1:0]                  pb_free;
   logic signed [AVAIL_W-1:0]              pb_avail;
@@ -197,6 +199,7 @@ module gtm_top
     status.l2s_xoff     = l2s_xoff;
     status.s2l_xoff     = s2l_xoff;
     status.spill_mode   = spill_mode;
+    status.spill_clk_en = spill_clk_en;
     status.l2s_use      = l2s_use;
     status.s2l_use      = s2l_use;
     status.l2s_total    = l2s_total;
@@ -300,6 +303,7 @@ module gtm_top
     .o_rd_valid    (pa_rd_valid),
     .o_rd_beat     (pa_rd_beat),
     .o_class_ready (pa_class_ready),
+    .o_head_bytes  (pa_head_bytes),
     .o_class_cells (pa_class_cells),
     .o_free_cells  (pa_free),
     .i_ext_resv    ('0),
@@ -312,7 +316,9 @@ module gtm_top
     .i_port_cfg    (cfg.span_port),
     .i_rate        (RATE_100G),
     .i_pause       (span_pause),
+    .i_pfc_sent    (span_evt.tx_pfc_valid),
     .i_class_ready (pa_class_ready),
+    .i_head_bytes  (pa_head_bytes),
     .o_deq_valid   (pa_deq_valid),
     .o_deq_class   (pa_deq_class),
     .i_deq_ready   (pa_deq_ready),
@@ -371,6 +377,7 @@ module gtm_top
     .o_rd_valid    (pb_rd_valid),
     .o_rd_beat     (pb_rd_beat),
     .o_class_ready (pb_class_ready),
+    .o_head_bytes  (pb_head_bytes),
     .o_class_cells (pb_class_cells),
     .o_free_cells  (pb_free),
     .i_ext_resv    (pb_refill_resv),
@@ -433,7 +440,9 @@ module gtm_top
     .i_port_cfg    (cfg.local_port),
     .i_rate        (cfg.local_rate),
     .i_pause       (local_pause),
+    .i_pfc_sent    (local_evt.tx_pfc_valid),
     .i_class_ready (pb_class_ready),
+    .i_head_bytes  (pb_head_bytes),
     .o_deq_valid   (pb_deq_valid),
     .o_deq_class   (pb_deq_class),
     .i_deq_ready   (pb_deq_ready),

@@ -46,11 +46,13 @@ package gtm_cell_model_pkg;
 
     frame_t queue[NUM_CLASSES][$];  // appended frames not yet commanded
     frame_t commanded[$];           // commanded frames in read order
-    frame_t wr1_appends[$];         // writer-1 frames awaiting o_wr1_append
+    frame_t wr1_appends[NUM_CLASSES][$];  // writer-1 frames awaiting o_wr1_append
     int     held[NUM_CLASSES];      // cells written and not read or released
     int     open_cells[2];          // cells of each writer's open frame
     bit     open[2];
     int     open_cls[2];
+    bit     wr1_open[NUM_CLASSES];  // writer 1 keeps one open frame per class
+    int     wr1_next_index[NUM_CLASSES];
 
     // reader state
     bit     reading;
@@ -73,10 +75,12 @@ package gtm_cell_model_pkg;
     function void reset();
       for (int c = 0; c < NUM_CLASSES; c++) begin
         queue[c].delete();
-        held[c] = 0;
+        wr1_appends[c].delete();
+        held[c]           = 0;
+        wr1_open[c]       = 0;
+        wr1_next_index[c] = 0;
       end
       commanded.delete();
-      wr1_appends.delete();
       open       = '{0, 0};
       open_cells = '{0, 0};
       open_cls   = '{0, 0};
@@ -87,6 +91,23 @@ package gtm_cell_model_pkg;
     // WRITES
     // Called for every beat the pool accepts. Returns an error text or "".
     function string write(int writer, frame_t frame, int index);
+      if (writer == 1) begin
+        if (index == 0 && wr1_open[frame.cls]) begin
+          return $sformatf("writer 1 SOF of class %0d inside a frame of that class", frame.cls);
+        end
+        if (index != 0 && (!wr1_open[frame.cls] || wr1_next_index[frame.cls] != index)) begin
+          return $sformatf("writer 1 beat %0d of class %0d out of order", index, frame.cls);
+        end
+        wr1_open[frame.cls]       = (index != frame.cells - 1);
+        wr1_next_index[frame.cls] = index + 1;
+        held[frame.cls]++;
+        if (index == frame.cells - 1) begin
+          queue[frame.cls].push_back(frame);
+          wr1_appends[frame.cls].push_back(frame);
+          frames_written++;
+        end
+        return "";
+      end
       if (index == 0) begin
         if (open[writer]) return $sformatf("writer %0d SOF inside a frame", writer);
         open[writer]       = 1;
@@ -104,7 +125,6 @@ package gtm_cell_model_pkg;
         end else begin
           queue[frame.cls].push_back(frame);
           frames_written++;
-          if (writer == 1) wr1_appends.push_back(frame);
         end
       end
       return "";
@@ -112,8 +132,8 @@ package gtm_cell_model_pkg;
 
     function string wr1_append(int cls, int bytes);
       frame_t exp;
-      if (wr1_appends.size() == 0) return "unexpected o_wr1_append";
-      exp = wr1_appends.pop_front();
+      if (wr1_appends[cls].size() == 0) return $sformatf("unexpected o_wr1_append of class %0d", cls);
+      exp = wr1_appends[cls].pop_front();
       wr1_appended++;
       if (exp.cls != cls || frame_bytes(exp) != bytes) begin
         return $sformatf("o_wr1_append class %0d bytes %0d, expected class %0d bytes %0d",
@@ -125,6 +145,12 @@ package gtm_cell_model_pkg;
     // Frames of a class that have been written and not yet commanded
     function int frames_waiting(int cls);
       return queue[cls].size();
+    endfunction
+
+    // Client bytes of the oldest frame of a class not yet commanded
+    function int head_bytes(int cls);
+      if (queue[cls].size() == 0) return -1;
+      return frame_bytes(queue[cls][0]);
     endfunction
 
     // READS

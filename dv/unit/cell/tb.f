@@ -1,5 +1,6 @@
 rtl/common/gtm_pkg.sv
 rtl/common/gtm_ram_sp.sv
+rtl/common/gtm_rf_1r1w.sv
 rtl/common/gtm_fifo.sv
 rtl/cell/gtm_cell_alloc.sv
 rtl/cell/gtm_cell_scrap.sv

@@ -34,6 +34,7 @@ module tb_cell;
   logic                                   rd_valid_p[NUM_POOLS];
   gtm_beat_t                              rd_beat_p[NUM_POOLS];
   logic [NUM_CLASSES-1:0]                 class_ready_p[NUM_POOLS];
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes_p[NUM_POOLS];
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_cells_p[NUM_POOLS];
   logic [CELL_CNT_W-1:0]                  free_cells_p[NUM_POOLS];
   logic signed [AVAIL_W-1:0]              avail_p[NUM_POOLS];
@@ -63,6 +64,7 @@ module tb_cell;
       .o_rd_valid    (rd_valid_p[k]),
       .o_rd_beat     (rd_beat_p[k]),
       .o_class_ready (class_ready_p[k]),
+      .o_head_bytes  (head_bytes_p[k]),
       .o_class_cells (class_cells_p[k]),
       .o_free_cells  (free_cells_p[k]),
       .i_ext_resv    (ext_resv),
@@ -106,6 +108,7 @@ module tb_cell;
   logic                                   rd_valid;
   gtm_beat_t                              rd_beat;
   logic [NUM_CLASSES-1:0]                 class_ready;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_cells;
   logic [CELL_CNT_W-1:0]                  free_cells;
   logic signed [AVAIL_W-1:0]              avail;
@@ -116,6 +119,7 @@ module tb_cell;
   assign rd_valid    = rd_valid_p[pool];
   assign rd_beat     = rd_beat_p[pool];
   assign class_ready = class_ready_p[pool];
+  assign head_bytes  = head_bytes_p[pool];
   assign class_cells = class_cells_p[pool];
   assign free_cells  = free_cells_p[pool];
   assign avail       = avail_p[pool];
@@ -146,6 +150,19 @@ module tb_cell;
   int     wr_started_at[2];
   int     wr1_lock[NUM_CLASSES];  // writer-1 frames from SOF to o_wr1_append
   int     wr1_lock_waits;
+
+  // Writer 1 with frames of several classes open at once, as the unpacker
+  // writes them
+  bit     wr1_mix;
+  int     wr1_switch_pct;  // chance of choosing the class again at a beat boundary
+  int     wr1_cur;  // class of the beat offered last, -1: none
+  bit     wr1_open[NUM_CLASSES];
+  frame_t wr1_frame[NUM_CLASSES];
+  int     wr1_index[NUM_CLASSES];
+  int     wr1_start_cycle[$];  // starts not yet visible on o_avail_cells
+  int     wr1_start_cells[$];
+  int     wr1_switches;  // beats of one class between beats of an open frame of another
+  int     wr1_most_open;
 
   // Reader settings and state
   bit [NUM_CLASSES-1:0] rd_class_mask;
@@ -211,6 +228,11 @@ module tb_cell;
     if (cycle - wr_started_at[other] <= AVAIL_LAT) begin
       need += (other == 0) ? frame_cells : wr_frame[other].cells;
     end
+    while (wr1_start_cycle.size() != 0 && cycle - wr1_start_cycle[0] > AVAIL_LAT) begin
+      void'(wr1_start_cycle.pop_front());
+      void'(wr1_start_cells.pop_front());
+    end
+    foreach (wr1_start_cells[i]) need += wr1_start_cells[i];
     return int'(avail) >= need;
   endfunction
 
@@ -219,6 +241,11 @@ module tb_cell;
     wr_index        = '{0, 0};
     wr_started_at   = '{-100, -100};
     wr1_lock        = '{default: 0};
+    wr1_open        = '{default: 0};
+    wr1_index       = '{default: 0};
+    wr1_cur         = -1;
+    wr1_start_cycle.delete();
+    wr1_start_cells.delete();
     wr0_valid       = 1'b0;
     wr1_valid       = 1'b0;
     deq_valid       = 1'b0;
@@ -278,6 +305,9 @@ module tb_cell;
       if (class_ready[c] && model.frames_waiting(c) == 0) begin
         fail($sformatf("o_class_ready[%0d] with no frame written", c));
       end
+      if (class_ready[c] && int'(head_bytes[c]) != model.head_bytes(c)) begin
+        fail($sformatf("o_head_bytes[%0d] %0d, expected %0d", c, head_bytes[c], model.head_bytes(c)));
+      end
     end
     // avail_hist[k] holds the model after the events of cycle - 1 - k
     if (avail_check && int'(avail) != avail_hist[AVAIL_LAT-1] && int'(avail) != avail_hist[0]) begin
@@ -290,7 +320,9 @@ module tb_cell;
     if (wr_on[0] && !wr_busy[0] && wr_frames_left[0] > 0 && !chance(wr_idle_pct[0])) begin
       bit [NUM_CLASSES-1:0] mask = wr_class_mask[0];
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (wr1_lock[c] != 0 || (wr_busy[1] && wr_frame[1].cls == c)) mask[c] = 1'b0;
+        if (wr1_lock[c] != 0 || wr1_open[c] || (!wr1_mix && wr_busy[1] && wr_frame[1].cls == c)) begin
+          mask[c] = 1'b0;
+        end
       end
       cls = (wr_fixed_class[0] >= 0) ? wr_fixed_class[0] : pick_class(mask);
       if (cls >= 0 && mask[cls] && admit(0, frame_cells)) begin
@@ -307,7 +339,9 @@ module tb_cell;
     end
 
     // WRITER 1
-    if (wr_on[1] && !wr_busy[1] && wr_frames_left[1] > 0 && !chance(wr_idle_pct[1])) begin
+    if (wr1_mix) begin
+      wr1_mix_offer();
+    end else if (wr_on[1] && !wr_busy[1] && wr_frames_left[1] > 0 && !chance(wr_idle_pct[1])) begin
       cls = (wr_fixed_class[1] >= 0) ? wr_fixed_class[1] : pick_class(wr_class_mask[1]);
       if (cls >= 0) begin
         frame_t frame = new_frame(1, cls);
@@ -323,7 +357,7 @@ module tb_cell;
         end
       end
     end
-    if (!wr1_valid && wr_busy[1] && !chance(wr_gap_pct[1])) begin
+    if (!wr1_mix && !wr1_valid && wr_busy[1] && !chance(wr_gap_pct[1])) begin
       wr1_valid = 1'b1;
       wr1_beat  = make_beat(wr_frame[1], wr_index[1]);
     end
@@ -338,6 +372,81 @@ module tb_cell;
     end
     rd_en = chance(rd_en_pct);
 
+  endfunction
+
+  // Writer 1 in mixed mode. A beat not yet taken stays on the port. At a
+  // beat boundary the class is kept, or with wr1_switch_pct chosen afresh
+  // among the open frames and one new frame.
+  function automatic void wr1_mix_offer();
+    int     options[$];
+    int     cls;
+    int     fresh = -1;
+    int     open_count = 0;
+    frame_t frame;
+    if (wr1_valid || chance(wr_gap_pct[1])) return;
+    if (wr1_cur >= 0 && wr1_open[wr1_cur] && !chance(wr1_switch_pct)) begin
+      cls = wr1_cur;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (wr1_open[c]) options.push_back(c);
+      end
+      if (wr_on[1] && wr_frames_left[1] > 0 && !chance(wr_idle_pct[1])) begin
+        bit [NUM_CLASSES-1:0] mask = wr_class_mask[1];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (wr1_open[c]) mask[c] = 1'b0;
+        end
+        fresh = pick_class(mask);
+        if (fresh >= 0) begin
+          frame = new_frame(1, fresh);
+          if (admit(1, frame.cells)) begin
+            options.push_back(fresh);
+          end else begin
+            next_id--;
+            fresh = -1;
+          end
+        end
+      end
+      if (options.size() == 0) return;
+      cls = options[$urandom_range(options.size() - 1)];
+      if (fresh >= 0 && cls != fresh) begin
+        next_id--;
+      end else if (cls == fresh) begin
+        wr1_frame[cls] = frame;
+        wr1_index[cls] = 0;
+        wr1_open[cls]  = 1'b1;
+        wr_busy[1]     = 1'b1;
+        wr_frames_left[1]--;
+        ext_resv = ext_resv + CELL_CNT_W'(frame.cells);
+        wr1_start_cycle.push_back(cycle);
+        wr1_start_cells.push_back(frame.cells);
+        foreach (wr1_open[c]) open_count += int'(wr1_open[c]);
+        if (open_count > wr1_most_open) wr1_most_open = open_count;
+      end
+    end
+    if (wr1_cur >= 0 && cls != wr1_cur && wr1_open[wr1_cur] && wr1_index[wr1_cur] != 0) begin
+      wr1_switches++;
+    end
+    wr1_cur   = cls;
+    wr1_valid = 1'b1;
+    wr1_beat  = make_beat(wr1_frame[cls], wr1_index[cls]);
+  endfunction
+
+  function automatic void wr1_mix_accept();
+    string msg;
+    int    c = wr1_cur;
+    msg = model.write(1, wr1_frame[c], wr1_index[c]);
+    if (msg != "") fail(msg);
+    if (wr1_index[c] == 0) wr1_lock[c]++;
+    wr1_index[c]++;
+    ext_resv  = ext_resv - 1'b1;
+    wr1_taken = 1'b1;
+    if (wr1_index[c] == wr1_frame[c].cells) begin
+      wr1_open[c] = 1'b0;
+      wr_busy[1]  = 1'b0;
+      foreach (wr1_open[k]) begin
+        if (wr1_open[k]) wr_busy[1] = 1'b1;
+      end
+    end
   endfunction
 
   function automatic void cycle_end();
@@ -356,7 +465,12 @@ module tb_cell;
     if (wr1_valid && !wr1_ready && wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
       wr1_lock_waits++;
     end
-    if (wr1_valid && wr1_ready) begin
+    if (wr1_valid && wr1_ready && wr1_mix) begin
+      if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
+        fail("writer 1 took a class held by writer 0");
+      end
+      wr1_mix_accept();
+    end else if (wr1_valid && wr1_ready) begin
       if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
         fail("writer 1 took a class held by writer 0");
       end
@@ -595,6 +709,45 @@ module tb_cell;
     drain_and_check();
   endtask
 
+  task automatic test_one_class();
+    // A backlog of one class is read with a command offered every cycle:
+    // 2-cell frames must come at one cell a cycle, and so must 1-cell frames,
+    // which need a new head length every cycle.
+    int  frames = (num_cells > SMALL_CELLS) ? 1500 : 8;
+    real rate;
+    int  sizes[2] = '{2, 1};
+    wr_fixed_nbytes = -1;
+    foreach (sizes[s]) begin
+      wr_fixed_class[0] = urange(0, NUM_CLASSES - 1);
+      rd_class_mask     = '0;
+      set_writer(0, frames, sizes[s], sizes[s], 0, 0, 0);
+      run_until_written(100_000);
+      run(40);
+      rd_class_mask = '1;
+      rd_en_pct     = 100;
+      rd_cmd_pct    = 100;
+      reset_rate();
+      while (model.pending_frames() != 0) step();
+      rate = read_rate();
+      $display("one class, %0d-cell frames from a backlog: %0.4f cells a cycle (%0d beats)",
+               sizes[s], rate, beats_seen);
+      if (rate < 1.0) fail($sformatf("read rate %0.4f below one cell a cycle", rate));
+      drain_and_check();
+    end
+    // written and read at once, one class at a time and then mixed
+    wr_fixed_class[0] = 5;
+    set_writer(0, 1500, 2, 2, 0, 0, 0);
+    run(100);
+    reset_rate();
+    run_until_written(100_000);
+    rate = read_rate();
+    $display("one class, 2-cell frames written and read at once: %0.4f cells a cycle", rate);
+    if (rate < 0.99) fail($sformatf("read rate %0.4f below one cell a cycle", rate));
+    wr_fixed_class[0] = -1;
+    set_writer(0, frames, 1, 3, 10, 0, 10);
+    drain_and_check();
+  endtask
+
   task automatic test_pressure();
     // Short frames from both writers back to back while the reader runs
     // flat out, so bank collisions and write-queue waits are frequent.
@@ -608,10 +761,19 @@ module tb_cell;
 
   task automatic test_reset();
     frame_t first;
+    // +MIX: writer 1 has frames of several classes open when reset comes
+    wr1_mix        = $test$plusargs("MIX");
+    wr1_switch_pct = 50;
     set_writer(0, 100000, 1, frame_cells, 10, 10, 10);
     if (pool != POOL_A) set_writer(1, 100000, 1, frame_cells, 10, 10, 10);
     rd_en_pct = 70;
     run(urange(500, 1500));
+    if (wr1_mix) begin
+      int open_count = 0;
+      foreach (wr1_open[c]) open_count += int'(wr1_open[c]);
+      $display("writer-1 frames open at reset %0d, most open before %0d", open_count, wr1_most_open);
+      if (wr1_most_open < 2) fail("writer 1 never had two frames open before the reset");
+    end
     set_writer(0, 0, 1, 1, 0, 0, 0);
     set_writer(1, 0, 1, 1, 0, 0, 0);
     do_reset(3);
@@ -659,6 +821,43 @@ module tb_cell;
     drain_and_check();
   endtask
 
+  task automatic test_interleave();
+    // Writer 1 changes class at random beat boundaries, with frames of one
+    // cell to the longest. +WR0 adds ingress frames on the other classes and
+    // +SHARED lets both writers use every class.
+    bit with_wr0 = $test$plusargs("WR0");
+    bit shared   = $test$plusargs("SHARED");
+    int frames   = (num_cells > SMALL_CELLS) ? 250 : 400;
+    wr1_mix          = 1'b1;
+    wr1_switch_pct   = 30;
+    wr_class_mask[1] = (with_wr0 && !shared) ? 8'b0110_1011 : '1;
+    wr_class_mask[0] = shared ? '1 : ~wr_class_mask[1];
+    set_writer(1, frames, 1, frame_cells, 10, 10, 10);
+    if (with_wr0) set_writer(0, frames, 1, frame_cells, 10, 30, 30);
+    rd_en_pct = 80;
+    run(2000);
+    // the pool fills, so admission holds new frames back while open ones finish
+    rd_class_mask = '0;
+    run(3000);
+    rd_class_mask = '1;
+    run_until_written(2_000_000);
+    // a new class at nearly every beat
+    wr1_switch_pct = 90;
+    set_writer(1, frames, 1, frame_cells, 10, 0, 0);
+    if (with_wr0) set_writer(0, frames / 2, 1, frame_cells, 10, 30, 30);
+    drain_and_check();
+    $display("writer-1 class changes inside a frame %0d, most frames open at once %0d, frames appended %0d",
+             wr1_switches, wr1_most_open, model.wr1_appended);
+    if (model.wr1_appended != 2 * frames) begin
+      fail($sformatf("%0d writer-1 frames appended, %0d written", model.wr1_appended, 2 * frames));
+    end
+    if (wr1_switches < frames / 8) fail($sformatf("only %0d class changes inside a frame", wr1_switches));
+    if (wr1_most_open < 3) fail($sformatf("at most %0d writer-1 frames open at once", wr1_most_open));
+    if (with_wr0 && model.frames_written + model.frames_scrapped <= model.wr1_appended) begin
+      fail("no writer-0 frame was written");
+    end
+  endtask
+
   // MAIN
   initial begin
     string pool_name;
@@ -687,6 +886,10 @@ module tb_cell;
     rd_cmd_pct       = 50;
     avail_check      = 1'b0;
     wr1_lock_waits   = 0;
+    wr1_mix          = 1'b0;
+    wr1_switch_pct   = 0;
+    wr1_switches     = 0;
+    wr1_most_open    = 0;
     last_progress    = 0;
     rd_en            = 1'b0;
     wr0_beat         = '0;
@@ -711,8 +914,10 @@ module tb_cell;
     else if (test_name.substr(0, 9) == "drain_rate") test_drain_rate();
     else if (test_name.substr(0, 2) == "b2b") test_b2b();
     else if (test_name.substr(0, 7) == "pressure") test_pressure();
+    else if (test_name.substr(0, 8) == "one_class") test_one_class();
     else if (test_name.substr(0, 4) == "reset") test_reset();
     else if (test_name.substr(0, 3) == "resv") test_resv();
+    else if (test_name.substr(0, 9) == "interleave") test_interleave();
     else fail({"unknown test ", test_name});
 
     $display("frames written %0d, errored and released %0d, read %0d, cells read %0d",
