@@ -2,10 +2,13 @@
 module tb_spill;
   import gtm_pkg::*;
 
-  localparam int SEG_BLOCKS = SEG_BYTES / HBM_BURST_BYTES;
-  localparam int LANES = HBM_BURST_BYTES / 8;
+  localparam int BLOCK_BYTES = HBM_BURST_BEATS * BEAT_BYTES;
+  localparam int SEG_BLOCKS = SEG_BYTES / BLOCK_BYTES;
+  localparam int LANES = BLOCK_BYTES / 8;
   localparam int BLOCK_CELLS = 8;
   localparam int GUARANTEE_CELLS = 152;
+  localparam int RECORD_LANES = LANES - 1;
+  localparam int RESET_CYCLES = 16;
   localparam int WIRE_CYCLES_X1000 = 3200;  // cycles a byte takes at 1 Gb/s, times 1000
 
   typedef enum int {
@@ -23,6 +26,7 @@ module tb_spill;
     bit      spilled;
     bit      flagged;
     fstate_e state;
+    int      rec_start;  // stream lane of the record header, -1 if not modelled
   } ref_t;
 
   typedef struct {
@@ -38,9 +42,9 @@ module tb_spill;
 
   // DUT SIGNALS
   gtm_spill_cfg_t                         cfg;
-  logic [NUM_CLASSES-1:0]                 spill_mode;
-  logic                                   in_valid;
-  gtm_beat_t                              in_beat;
+  logic [NUM_CLASSES-1:0]                 spill_mode = '0;
+  logic                                   in_valid = 1'b0;
+  gtm_beat_t                              in_beat = '0;
   logic                                   room;
   gtm_charge_ret_t                        ret;
   logic                                   pb_valid;
@@ -50,8 +54,8 @@ module tb_spill;
   logic signed [AVAIL_W-1:0]              pb_avail;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_class_cells;
   logic [CELL_CNT_W-1:0]                  pb_resv;
-  logic                                   w0_valid;
-  gtm_beat_t                              w0_beat;
+  logic                                   w0_valid = 1'b0;
+  gtm_beat_t                              w0_beat = '0;
   logic [SEG_CNT_W-1:0]                   seg_used;
   logic                                   clk_en;
   gtm_spill_evt_t                         evt;
@@ -227,6 +231,20 @@ module tb_spill;
   bit        allow_loss = 1'b0;
   bit        allow_flag = 1'b0;
 
+  // Ring packing model, kept by tests in which every spilled frame of a class is packed
+  bit        track_packing = 1'b0;
+  int        pack_lanes[NUM_CLASSES];
+  int        pack_ids[NUM_CLASSES][$];
+  bit        bad_block[int];                 // single-class tests: block number from the address
+  logic [63:0] bad_lane[int];                // lanes of bursts read with an error response, by block * 32 + lane
+  logic [HBM_ADDR_W-1:0] tag_addr[HBM_TAGS];
+  int        r_beats[HBM_TAGS];
+  bit        r_error[HBM_TAGS];
+  logic [DATA_W-1:0] r_data[HBM_TAGS][4];
+  longint    ev_lost_bytes = 0;
+  longint    ev_seg_drop_charge = 0;
+  bit        wrote_class[NUM_CLASSES];       // class has written a block since reset
+
   // counts
   int        w1_frames = 0;
   longint    w1_bytes = 0;
@@ -242,6 +260,7 @@ module tb_spill;
   longint    run_cycles = 0;
   int        max_class_cells[NUM_CLASSES];
   int        ar_count = 0;
+  int        max_pb_resv = 0;
   longint    last_ar_cycle = 0;
 
   // HBM monitor
@@ -255,7 +274,7 @@ module tb_spill;
   int        write_bursts = 0;
   int        rewrites = 0;
   int        app_seen = 0;
-  gtm_frame_evt_t append_prev;
+  gtm_frame_evt_t append_prev = '0;
   int        reset_edges = 0;
 
   // REPORTING
@@ -296,6 +315,122 @@ module tb_spill;
     return 8 + ((len + 7) / 8) * 8;
   endfunction
 
+  function automatic int round8(input int len);
+    return ((len + 7) / 8) * 8;
+  endfunction
+
+  function automatic int record_lanes(input int len);
+    return 1 + round8(len) / 8;
+  endfunction
+
+  function automatic logic [63:0] record_header(input int cls, input int len);
+    logic [63:0] h;
+    h = '0;
+    h[13:0] = 14'(len);
+    h[16:14] = 3'(cls);
+    h[63:48] = h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3;
+    return h;
+  endfunction
+
+  function automatic bit record_header_ok(input logic [63:0] h, input int cls);
+    return h[63:48] == (h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3) && int'(h[16:14]) == cls &&
+           int'(h[13:0]) >= MIN_FRAME_BYTES && int'(h[13:0]) <= MAX_FRAME_BYTES;
+  endfunction
+
+  function automatic logic [63:0] block_header(input int cls, input int block, input int first,
+                                               input logic [30:0] previous);
+    logic [63:0] h;
+    h = '0;
+    h[2:0] = 3'(cls);
+    h[10:3] = 8'(block % 256);
+    h[15:11] = 5'(first);
+    h[46:16] = previous;
+    h[63:47] = h[16:0] ^ h[33:17] ^ {4'b0, h[46:34]} ^ 17'h15A5A;
+    return h;
+  endfunction
+
+  // Bits of the lanes in which a record header starts, lane i at bit i - 1
+  function automatic logic [30:0] start_map(input int cls, input int block);
+    logic [30:0] map;
+    map = '0;
+    foreach (pack_ids[cls][i]) begin
+      int start;
+      start = frames[pack_ids[cls][i]].rec_start;
+      if (start / RECORD_LANES == block) begin
+        map[start % RECORD_LANES] = 1'b1;
+      end
+    end
+    return map;
+  endfunction
+
+  function automatic int first_lane(input logic [30:0] map);
+    for (int i = 0; i < RECORD_LANES; i++) begin
+      if (map[i]) begin
+        return i + 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Compares every block header of a class written so far with the packing model
+  task automatic check_block_headers(input int cls);
+    int blocks;
+    blocks = (pack_lanes[cls] + RECORD_LANES - 1) / RECORD_LANES;
+    for (int n = 0; n < blocks; n++) begin
+      logic [HBM_ADDR_W-1:0] addr;
+      logic [63:0]           want;
+      logic [63:0]           seen;
+      logic [30:0]           previous;
+      addr = cfg.hbm_base + HBM_ADDR_W'(n) * HBM_ADDR_W'(BLOCK_BYTES);
+      previous = (n == 0) ? '0 : start_map(cls, n - 1);
+      want = block_header(cls, n, first_lane(start_map(cls, n)), previous);
+      seen = u_hbm.peek(addr)[63:0];
+      if (seen != want) begin
+        fail($sformatf("class %0d block %0d header %h, packing model gives %h (first %0d, previous map %h)", cls, n,
+                       seen, want, first_lane(start_map(cls, n)), previous));
+      end
+    end
+    $display("class %0d: %0d block headers match the packing model", cls, blocks);
+  endtask
+
+  // Length a flagged frame must have: its own, unless its header lies in a bad block and
+  // fails there, in which case the record starts delimit it
+  function automatic int flagged_len(input int id);
+    int start;
+    int block;
+    int lane;
+    start = frames[id].rec_start;
+    if (start < 0) begin
+      return -1;
+    end
+    block = start / RECORD_LANES;
+    lane = start % RECORD_LANES + 1;
+    if (!bad_block.exists(block)) begin
+      return frames[id].len;
+    end
+    if (bad_lane.exists(block * LANES + lane)) begin
+      logic [63:0] header;
+      header = bad_lane[block * LANES + lane];
+      if (record_header_ok(header, frames[id].cls) && int'(header[13:0]) == frames[id].len) begin
+        return frames[id].len;
+      end
+    end
+    return round8(frames[id].len);
+  endfunction
+
+  function automatic bit touches_bad_block(input int id);
+    int start;
+    int last;
+    start = frames[id].rec_start;
+    last = start + record_lanes(frames[id].len) - 1;
+    for (int b = start / RECORD_LANES; b <= last / RECORD_LANES; b++) begin
+      if (bad_block.exists(b)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int refill_limit(input int cls);
     return (int'(cfg.refill_cells[cls]) > GUARANTEE_CELLS) ? int'(cfg.refill_cells[cls]) : GUARANTEE_CELLS;
   endfunction
@@ -308,18 +443,21 @@ module tb_spill;
   endfunction
 
   // CONFIGURATION
+  // Spill thresholds lie above the refill floor of 152 cells, as the guarantee requires
   task automatic default_config();
-    cfg = '0;
-    cfg.enable = 1'b1;
+    gtm_spill_cfg_t value;
+    value = '0;
+    value.enable = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      cfg.spill_cells[c] = CELL_CNT_W'(64);
-      cfg.refill_cells[c] = CELL_CNT_W'(GUARANTEE_CELLS);
+      value.spill_cells[c] = CELL_CNT_W'(GUARANTEE_CELLS + 48);
+      value.refill_cells[c] = CELL_CNT_W'(GUARANTEE_CELLS);
       entry_mode[c] = 0;
     end
-    cfg.reserve_cells = CELL_CNT_W'(300);
-    cfg.flush_cycles = FLUSH_W'(256);
-    cfg.hbm_base = HBM_ADDR_W'(40'h00_4000_0000);
-    cfg.seg_count = SEG_CNT_W'(64);
+    value.reserve_cells = CELL_CNT_W'(300);
+    value.flush_cycles = FLUSH_W'(256);
+    value.hbm_base = HBM_ADDR_W'(40'h00_4000_0000);
+    value.seg_count = SEG_CNT_W'(64);
+    cfg <= value;
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -433,6 +571,17 @@ module tb_spill;
                        c, drop_charge[c], lost_charge[c]));
       end
     end
+    begin
+      longint drops;
+      drops = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        drops += drop_charge[c];
+      end
+      if (drops != ev_lost_bytes + ev_seg_drop_charge) begin
+        fail($sformatf("drop returns of %0d bytes against %0d bytes in lost events and %0d in seg_drop events", drops,
+                       ev_lost_bytes, ev_seg_drop_charge));
+      end
+    end
     if (ev_hbm_err != flagged_frames) begin
       fail($sformatf("%0d hbm_err events for %0d flagged frames", ev_hbm_err, flagged_frames));
     end
@@ -456,8 +605,24 @@ module tb_spill;
     $display("frames %0d, writer 1 frames %0d (%0d bytes), flagged %0d, lost %0d, events: refilled %0d hbm_err %0d lost %0d seg_drop %0d wr_err %0d rd_err %0d",
              next_id - 1, w1_frames, w1_bytes, flagged_frames, lost_frames, ev_refilled, ev_hbm_err, ev_lost,
              ev_seg_drop, ev_wr_err, ev_rd_err);
-    $display("HBM: %0d write bursts (%0d rewrites), %0d read bursts, %0d reads outstanding at most, %0d bytes written",
-             u_hbm.write_bursts, rewrites, u_hbm.read_bursts, u_hbm.max_outstanding_reads, u_hbm.bytes_written);
+    $display("HBM: %0d write bursts (%0d rewrites), %0d read bursts, %0d reads outstanding at most, %0d bytes written, o_pb_resv %0d at most",
+             u_hbm.write_bursts, rewrites, u_hbm.read_bursts, u_hbm.max_outstanding_reads, u_hbm.bytes_written,
+             max_pb_resv);
+  endtask
+
+  // Every class that has written a ring block keeps its newest segment, and nothing else is held
+  task automatic quiet_checks();
+    int expect_segments;
+    expect_segments = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      expect_segments += wrote_class[c] ? 1 : 0;
+    end
+    if (int'(seg_used) != expect_segments) begin
+      fail($sformatf("o_seg_used %0d when quiet, %0d classes hold their newest segment", seg_used, expect_segments));
+    end
+    if (pb_resv != '0) begin
+      fail($sformatf("o_pb_resv %0d when quiet", pb_resv));
+    end
   endtask
 
   task automatic finish_test(input int quiet_limit = 200_000);
@@ -466,6 +631,7 @@ module tb_spill;
     settle_losses();
     wait_cycles(16);
     final_checks();
+    quiet_checks();
     report_counts();
     pass();
   endtask
@@ -553,7 +719,8 @@ module tb_spill;
           cur_spill = spill_mode[c] || mode_nxt[c];
           cur_beat = 0;
           cur_beats = cells_of(t.len);
-          frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0, state: F_SENT};
+          frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0, state: F_SENT,
+                             rec_start: -1};
           if (!t.err) begin
             class_q[t.cls].push_back(cur_id);
           end else begin
@@ -589,6 +756,11 @@ module tb_spill;
             ring_open[f.cls] = 1'b0;
             if (!f.err) begin
               sent_charge[f.cls] += charge_of(f.len);
+              if (track_packing) begin
+                frames[cur_id].rec_start = pack_lanes[f.cls];
+                pack_lanes[f.cls] += record_lanes(f.len);
+                pack_ids[f.cls].push_back(cur_id);
+              end
             end
           end
         end
@@ -659,9 +831,27 @@ module tb_spill;
     if (frames[expect_id].spilled != from_w1) begin
       fail($sformatf("class %0d: frame %0d appended by writer %0d", c, expect_id, from_w1 ? 1 : 0));
     end
-    if (len != frames[expect_id].len) begin
-      fail($sformatf("class %0d: frame %0d appended with %0d bytes, sent with %0d (error flag %0b)", c, expect_id,
-                     len, frames[expect_id].len, flag));
+    if (flag && frames[expect_id].rec_start >= 0) begin
+      if (len != flagged_len(expect_id)) begin
+        fail($sformatf("class %0d: flagged frame %0d appended with %0d bytes, sent with %0d, %0d expected", c,
+                       expect_id, len, frames[expect_id].len, flagged_len(expect_id)));
+      end
+      if (!touches_bad_block(expect_id)) begin
+        fail($sformatf("class %0d: frame %0d flagged without a byte in a bad block", c, expect_id));
+      end
+    end else if (flag) begin
+      // without the packing model either length is allowed
+      if (len != frames[expect_id].len && len != round8(frames[expect_id].len)) begin
+        fail($sformatf("class %0d: flagged frame %0d appended with %0d bytes, sent with %0d", c, expect_id, len,
+                       frames[expect_id].len));
+      end
+    end else if (len != frames[expect_id].len) begin
+      fail($sformatf("class %0d: frame %0d appended with %0d bytes, sent with %0d", c, expect_id, len,
+                     frames[expect_id].len));
+    end
+    if (!flag && from_w1 && frames[expect_id].rec_start >= 0 && touches_bad_block(expect_id)) begin
+      fail($sformatf("class %0d: frame %0d with a byte in a bad block delivered without the error flag", c,
+                     expect_id));
     end
     if (flag) begin
       if (!allow_flag) begin
@@ -721,8 +911,14 @@ module tb_spill;
 
       if (evt.refilled.valid) ev_refilled++;
       if (evt.hbm_err.valid) ev_hbm_err++;
-      if (evt.lost.valid) ev_lost++;
-      if (evt.seg_drop.valid) ev_seg_drop++;
+      if (evt.lost.valid) begin
+        ev_lost++;
+        ev_lost_bytes += longint'(evt.lost.bytes);
+      end
+      if (evt.seg_drop.valid) begin
+        ev_seg_drop++;
+        ev_seg_drop_charge += longint'(charge_of(int'(evt.seg_drop.bytes)));
+      end
       if (evt.wr_err) ev_wr_err++;
       if (evt.rd_err) ev_rd_err++;
 
@@ -738,6 +934,12 @@ module tb_spill;
       if ((spill_mode != '0 || in_valid) && !clk_en) begin
         fail("o_clk_en low while a class spills or a beat arrives");
       end
+      if ($isunknown(pb_resv) || int'(pb_resv) > POOL_CELLS) begin
+        fail($sformatf("o_pb_resv %0d is unknown or above the pool, a negative count", pb_resv));
+      end
+      if (int'(pb_resv) > max_pb_resv) begin
+        max_pb_resv = int'(pb_resv);
+      end
       if (int'(seg_used) > int'(cfg.seg_count)) begin
         fail($sformatf("o_seg_used %0d above seg_count %0d", seg_used, cfg.seg_count));
       end
@@ -750,9 +952,10 @@ module tb_spill;
         fail("o_clk_en low in reset");
       end
       // the synchronous reset takes effect at the first edge
-      if (reset_edges > 0 && (ret.valid || pb_valid || awvalid || wvalid || arvalid || bready || rready)) begin
-        fail($sformatf("outputs high in reset: room %b ret %b pb_valid %b awvalid %b wvalid %b arvalid %b bready %b rready %b",
-                       room, ret.valid, pb_valid, awvalid, wvalid, arvalid, bready, rready));
+      if (reset_edges > 0 && (room !== 1'b0 || ret !== '0 || pb_valid || awvalid || wvalid || arvalid || bready ||
+                              rready)) begin
+        fail($sformatf("outputs not at reset values in reset: room %b ret %h pb_valid %b awvalid %b wvalid %b arvalid %b bready %b rready %b",
+                       room, ret, pb_valid, awvalid, wvalid, arvalid, bready, rready));
       end
     end
     reset_edges = rst_n ? 0 : reset_edges + 1;
@@ -772,6 +975,13 @@ module tb_spill;
     if (!rst_n) begin
       tags_out = '0;
       tags_busy = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wrote_class[c] = 1'b0;
+      end
+      for (int t = 0; t < HBM_TAGS; t++) begin
+        r_beats[t] = 0;
+        r_error[t] = 1'b0;
+      end
       aw_q.delete();
       w_first_q.delete();
       w_beat = 0;
@@ -801,6 +1011,10 @@ module tb_spill;
         hdr = first[63:0];
         seg = int'((addr - cfg.hbm_base) >> 16);
         write_bursts++;
+        if (verbose) begin
+          $display("cycle %0d: class %0d writes block %0d at %h, first lane %0d", cycle, hdr[2:0],
+                   (addr - cfg.hbm_base) >> 8, addr, hdr[15:11]);
+        end
         if (writes_at.exists(addr)) begin
           writes_at[addr]++;
           rewrites++;
@@ -817,6 +1031,7 @@ module tb_spill;
           fail("block header first-record lane above 31");
         end
         seg_of_class[int'(hdr[2:0])][seg] = 1;
+        wrote_class[int'(hdr[2:0])] = 1'b1;
       end
 
       if (arvalid && arready) begin
@@ -827,9 +1042,31 @@ module tb_spill;
           fail($sformatf("ARID %0d reused while outstanding", arid));
         end
         tags_out[arid] = 1'b1;
+        tag_addr[arid] = araddr;
         tags_busy++;
         ar_count++;
         last_ar_cycle = cycle;
+      end
+      if (rvalid && rready) begin
+        if (r_beats[rid] < 4) begin
+          r_data[rid][r_beats[rid]] = rdata;
+        end
+        r_beats[rid]++;
+        if (rresp != 2'b00) begin
+          r_error[rid] = 1'b1;
+        end
+        if (rlast) begin
+          if (r_error[rid]) begin
+            int block;
+            block = int'((tag_addr[rid] - cfg.hbm_base) >> 8);
+            bad_block[block] = 1'b1;
+            for (int l = 0; l < LANES; l++) begin
+              bad_lane[block * LANES + l] = r_data[rid][l / 8][(l % 8)*64+:64];
+            end
+          end
+          r_beats[rid] = 0;
+          r_error[rid] = 1'b0;
+        end
       end
       if (rvalid && rready && rlast) begin
         if (!tags_out[rid]) begin
@@ -1002,7 +1239,7 @@ module tb_spill;
   endtask
 
   function automatic logic [HBM_ADDR_W-1:0] c_addr(input int block);
-    return HBM_ADDR_W'(40'h01_0000_0000) + HBM_ADDR_W'(block * HBM_BURST_BYTES);
+    return HBM_ADDR_W'(40'h01_0000_0000) + HBM_ADDR_W'(block * BLOCK_BYTES);
   endfunction
 
   task automatic bfm_check();
@@ -1160,12 +1397,6 @@ module tb_spill;
     u_hbm.set_seed(seed * 7 + 1);
     u_pool.set_seed(32'(seed) * 32'd2654435761 + 32'd1);
     default_config();
-    in_valid = 1'b0;
-    in_beat = '0;
-    w0_valid = 1'b0;
-    w0_beat = '0;
-    spill_mode = '0;
-    append_prev = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       sent_charge[c] = 0;
       ret_charge[c] = 0;
@@ -1175,6 +1406,8 @@ module tb_spill;
       entries[c] = 0;
       spill_cycles[c] = 0;
       max_class_cells[c] = 0;
+      pack_lanes[c] = 0;
+      wrote_class[c] = 1'b0;
     end
     run_test(test_name);
     fail($sformatf("test %s returned without a verdict", test_name));

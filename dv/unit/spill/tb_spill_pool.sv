@@ -63,6 +63,12 @@ module tb_spill_pool
   logic      ready_draw;
   logic signed [AVAIL_W-1:0] avail_pipe[AVAIL_LAT];
 
+  // Registered copies of the state the spill unit sees, so its inputs change only at the edge
+  int        w0_holds_q[NUM_CLASSES];
+  int        class_cells_q[NUM_CLASSES];
+  logic      avail_forced_q = 1'b0;
+  logic signed [AVAIL_W-1:0] avail_value_q = '0;
+
   // Appended frames for the checker, in append order
   frame_t    appended[$];
   int        errors = 0;
@@ -129,16 +135,16 @@ module tb_spill_pool
   // Writer 1 waits at a SOF while writer 0 holds the class
   always_comb begin
     o_w1_ready = i_rst_n && ready_draw;
-    if (i_w1_valid && i_w1_beat.sof && w0_holds[i_w1_beat.cls] != 0) begin
+    if (i_w1_valid && i_w1_beat.sof && w0_holds_q[i_w1_beat.cls] != 0) begin
       o_w1_ready = 1'b0;
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_class_cells[c] = CELL_CNT_W'(class_cells(c));
+      o_class_cells[c] = CELL_CNT_W'(class_cells_q[c]);
     end
-    o_avail = avail_forced ? AVAIL_W'(avail_value) : avail_pipe[AVAIL_LAT-1];
+    o_avail = avail_forced_q ? avail_value_q : avail_pipe[AVAIL_LAT-1];
   end
 
   function automatic int beat_len(input gtm_beat_t beat);
@@ -300,6 +306,14 @@ module tb_spill_pool
 
       ready_draw <= (next_random() % 100) < ready_percent;
     end
+
+    // OUTPUT REGISTERS
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      w0_holds_q[c] <= w0_holds[c];
+      class_cells_q[c] <= class_cells(c);
+    end
+    avail_forced_q <= avail_forced;
+    avail_value_q <= AVAIL_W'(avail_value);
   end
 
 endmodule

@@ -2,7 +2,7 @@
 
   // COMMON STEPS
   task automatic start();
-    reset_dut(10);
+    reset_dut(RESET_CYCLES);
     wait_cycles(4);
   endtask
 
@@ -38,8 +38,20 @@
     end
   endtask
 
+  // The flush follows the last write of the class, so wait for the write channel to go quiet
   task automatic wait_for_flush();
-    wait_cycles(int'(cfg.flush_cycles) + 600);
+    int quiet;
+    int waited;
+    quiet = 0;
+    waited = 0;
+    while (quiet < int'(cfg.flush_cycles) + 600) begin
+      @(posedge clk);
+      quiet = (awvalid || wvalid || u_hbm.b_q.size() != 0) ? 0 : quiet + 1;
+      waited++;
+      if (waited > 200_000) begin
+        fail("ring writes did not settle");
+      end
+    end
   endtask
 
   function automatic real gbps(input longint bytes, input longint cycles);
@@ -103,7 +115,8 @@
   task automatic test_refill_limit();
     int limit;
     start();
-    cfg.refill_cells[0] = CELL_CNT_W'(200);
+    cfg.refill_cells[0] <= CELL_CNT_W'(200);
+    wait_cycles(1);
     limit = refill_limit(0);
     entry_mode[0] = 1;
     u_pool.pause_class(0, 1'b1);
@@ -129,7 +142,7 @@
   task automatic test_refill_pool_rule();
     int reads_before;
     start();
-    cfg.refill_cells[0] = CELL_CNT_W'(1000);
+    cfg.refill_cells[0] <= CELL_CNT_W'(1000);
     entry_mode[0] = 1;
     u_pool.pause_class(0, 1'b1);
     u_pool.add_backlog(0, 200);
@@ -210,12 +223,14 @@
   task automatic test_jumbo_segment();
     start();
     entry_mode[0] = 1;
+    track_packing = 1'b1;
     hold_ring(0);
     for (int i = 0; i < 9; i++) begin
       push_frame(0, MAX_FRAME_BYTES);
     end
     wait_sent();
     wait_for_flush();
+    check_block_headers(0);
     if (seg_of_class[0].size() < 2) begin
       fail($sformatf("nine jumbo records written to %0d segment(s)", seg_of_class[0].size()));
     end
@@ -225,17 +240,20 @@
 
   task automatic test_flush_rewrite();
     int writes;
+    longint idle_start;
     start();
     entry_mode[0] = 1;
+    track_packing = 1'b1;
     hold_ring(0);
     for (int i = 0; i < 3; i++) begin
       push_frame(0, 100);
     end
     wait_sent();
+    idle_start = cycle;
     wait_for_flush();
     writes = write_bursts;
     if (writes == 0) begin
-      fail("no flush after the class went idle");
+      fail($sformatf("no flush %0d cycles after the class went idle", cycle - idle_start));
     end
     for (int i = 0; i < 2; i++) begin
       push_frame(0, 100);
@@ -245,6 +263,7 @@
     if (rewrites == 0) begin
       fail("the flushed block was not written again");
     end
+    check_block_headers(0);
     release_ring(0);
     finish_test();
   endtask
@@ -254,7 +273,6 @@
     start();
     u_hbm.set_latency(200, 200);
     entry_mode[0] = 2;
-    cfg.spill_cells[0] = CELL_CNT_W'(32);
     hold_ring(0);
     u_pool.pause_class(0, 1'b1);
     for (int i = 0; i < 30; i++) begin
@@ -293,35 +311,52 @@
     finish_test();
   endtask
 
-  task automatic test_drain_steady();
+  // After a pause of egress the class must stop writing to HBM under steady 60% load. It must
+  // also leave spill mode where the gaps before its SOFs outlast the drain-through latency of
+  // the frame ahead. Back-to-back 60-byte frames at 60% leave about three idle cycles, so
+  // that case may stay in spill mode with every frame drained through.
+  task automatic test_drain_steady(input int low, input int high, input int count, input bit expect_exit);
     longint written_mid;
-    int exits_mid;
+    int entries_mid;
+    bit left_window;
     start();
     entry_mode[0] = 2;
-    cfg.spill_cells[0] = CELL_CNT_W'(32);
     rate_gbps = 60;
     u_pool.pause_class(0, 1'b1);
-    push_random(3000, 1, 60, 1500);
+    push_random(count, 1, low, high);
     wait_cycles(3000);
+    if (entries[0] == 0) begin
+      fail("class 0 never entered spill mode during the egress pause");
+    end
     u_pool.pause_class(0, 1'b0);
     wait_cycles(20000);
     written_mid = u_hbm.bytes_written;
-    exits_mid = exits[0];
-    wait_cycles(8000);
+    entries_mid = entries[0];
+    left_window = 1'b0;
+    repeat (8000) begin
+      @(posedge clk);
+      left_window |= spill_mode[0];
+    end
     $display("class 0 entered spill mode %0d times and left %0d times, in spill mode %0d of %0d cycles, %0d bytes written to HBM in the last 8000 cycles of load",
              entries[0], exits[0], spill_cycles[0], run_cycles, u_hbm.bytes_written - written_mid);
-    if (exits[0] == 0) begin
+    if (tx_q.size() == 0) begin
+      fail("the offered load ended inside the measurement window");
+    end
+    if (expect_exit && exits[0] == 0) begin
       fail("class 0 never left spill mode at 60% load after its backlog cleared");
     end
-    if (u_hbm.bytes_written != written_mid && exits[0] == exits_mid) begin
-      fail("class 0 kept writing to HBM at 60% load with egress free");
+    if (expect_exit && (left_window || entries[0] != entries_mid)) begin
+      fail("class 0 was in spill mode during the last 8000 cycles of 60% load");
+    end
+    if (u_hbm.bytes_written != written_mid) begin
+      fail($sformatf("%0d bytes written to HBM in the last 8000 cycles of 60%% load", u_hbm.bytes_written - written_mid));
     end
     finish_test();
   endtask
 
   task automatic test_seg_exhaust();
     start();
-    cfg.seg_count = SEG_CNT_W'(2);
+    cfg.seg_count <= SEG_CNT_W'(2);
     allow_loss = 1'b1;
     entry_mode[0] = 1;
     entry_mode[1] = 1;
@@ -344,56 +379,117 @@
   endtask
 
   // ERROR TESTS
-  task automatic test_rd_slverr_intact();
+  task automatic expect_error_outcome(input int flagged, input int lost, input longint lost_bytes, input int rd_errors);
+    if (ev_rd_err != rd_errors) begin
+      fail($sformatf("%0d rd_err events, %0d expected", ev_rd_err, rd_errors));
+    end
+    if (flagged_frames != flagged) begin
+      fail($sformatf("%0d frames flagged, %0d expected", flagged_frames, flagged));
+    end
+    if (lost_frames != lost || ev_lost != (lost > 0 ? 1 : 0) || ev_lost_bytes != lost_bytes) begin
+      fail($sformatf("%0d frames lost with %0d lost events of %0d bytes, expected %0d frames in one run of %0d bytes",
+                     lost_frames, ev_lost, ev_lost_bytes, lost, lost_bytes));
+    end
+    if (drop_charge[0] != lost_bytes) begin
+      fail($sformatf("drop returns of %0d bytes, %0d expected", drop_charge[0], lost_bytes));
+    end
+  endtask
+
+  function automatic int frames_touching_bad_blocks(input int cls);
+    int n;
+    n = 0;
+    foreach (pack_ids[cls][i]) begin
+      n += touches_bad_block(pack_ids[cls][i]) ? 1 : 0;
+    end
+    return n;
+  endfunction
+
+  // One class held in its ring, flushed, with its block headers checked
+  task automatic fill_held_ring(input int count, input int low, input int high);
     start();
     entry_mode[0] = 1;
     allow_flag = 1'b1;
     allow_loss = 1'b1;
+    track_packing = 1'b1;
     hold_ring(0);
-    for (int i = 0; i < 12; i++) begin
-      push_frame(0, MAX_FRAME_BYTES);
-    end
+    push_random(count, 1, low, high);
     wait_sent();
     wait_for_flush();
+    check_block_headers(0);
+  endtask
+
+  task automatic test_rd_slverr_intact();
+    fill_held_ring(12, MAX_FRAME_BYTES, MAX_FRAME_BYTES);
     u_hbm.inject_read_error(1, 2'b10, 1'b0);
     release_ring(0);
     wait_quiet(200_000);
     settle_losses();
-    if (ev_rd_err != 1) begin
-      fail($sformatf("%0d rd_err events for one SLVERR burst", ev_rd_err));
-    end
-    if (flagged_frames + lost_frames == 0 || flagged_frames + lost_frames > 2) begin
-      fail($sformatf("one bad block inside jumbo records gave %0d flagged and %0d lost frames", flagged_frames,
-                     lost_frames));
-    end
+    expect_error_outcome(frames_touching_bad_blocks(0), 0, 0, 1);
     finish_test();
   endtask
 
+  // Records whose headers lie in the garbage block are delimited by the next block's map
   task automatic test_rd_slverr_garbage();
-    start();
-    entry_mode[0] = 1;
-    allow_flag = 1'b1;
-    allow_loss = 1'b1;
-    hold_ring(0);
-    push_random(150, 1, 60, 200);
-    wait_sent();
-    wait_for_flush();
+    fill_held_ring(150, 60, 200);
     u_hbm.inject_read_error(1, 2'b10, 1'b1);
     release_ring(0);
     wait_quiet(200_000);
     settle_losses();
-    if (ev_rd_err != 1) begin
-      fail($sformatf("%0d rd_err events for one SLVERR burst", ev_rd_err));
-    end
-    if (lost_frames == 0 || lost_frames > 8) begin
-      fail($sformatf("a garbage block of small records lost %0d frames", lost_frames));
-    end
+    $display("bad blocks %0d, frames with a byte in them %0d", bad_block.size(), frames_touching_bad_blocks(0));
+    expect_error_outcome(frames_touching_bad_blocks(0), 0, 0, 1);
     finish_test();
+  endtask
+
+  // Garbage in the class's newest block, whose starts the packer still holds
+  task automatic test_rd_slverr_newest();
+    fill_held_ring(0, 60, 60);
+    push_frame(0, 100);
+    push_frame(0, 100);
+    wait_sent();
+    wait_for_flush();
+    check_block_headers(0);
+    u_hbm.inject_read_error(1, 2'b10, 1'b1);
+    release_ring(0);
+    wait_quiet(50_000);
+    settle_losses();
+    expect_error_outcome(2, 0, 0, 1);
+    finish_test(50_000);
+  endtask
+
+  // A record header that fails in a good newest block: the skip ends at the committed
+  // pointer and returns the charge of the skipped lanes
+  task automatic test_skip_at_ring_end();
+    logic [HBM_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]     beat;
+    int                    lane;
+    fill_held_ring(0, 60, 60);
+    push_frame(0, 100);
+    push_frame(0, 100);
+    wait_sent();
+    wait_for_flush();
+    check_block_headers(0);
+    lane = frames[pack_ids[0][1]].rec_start + 1;
+    addr = cfg.hbm_base + HBM_ADDR_W'((lane / 8) * BEAT_BYTES);
+    beat = u_hbm.peek(addr);
+    if (beat[(lane % 8)*64+:64] != record_header(0, 100)) begin
+      fail($sformatf("record header at lane %0d is %h, %h expected", lane, beat[(lane % 8)*64+:64],
+                     record_header(0, 100)));
+    end
+    beat[(lane % 8)*64+48] = ~beat[(lane % 8)*64+48];
+    u_hbm.preload(addr, beat);
+    release_ring(0);
+    wait_quiet(50_000);
+    settle_losses();
+    if (frames[pack_ids[0][0]].state != F_APPENDED || frames[pack_ids[0][0]].flagged) begin
+      fail("the record ahead of the failed header was not delivered clean");
+    end
+    expect_error_outcome(0, 1, 8 * record_lanes(100), 0);
+    finish_test(50_000);
   endtask
 
   task automatic test_wr_err_stale();
     start();
-    cfg.seg_count = SEG_CNT_W'(4);
+    cfg.seg_count <= SEG_CNT_W'(4);
     entry_mode[0] = 1;
     allow_flag = 1'b1;
     allow_loss = 1'b1;
@@ -434,21 +530,6 @@
     finish_test(100_000);
   endtask
 
-  task automatic test_skip_at_ring_end();
-    start();
-    entry_mode[0] = 1;
-    allow_flag = 1'b1;
-    allow_loss = 1'b1;
-    hold_ring(0);
-    push_frame(0, 100);
-    push_frame(0, 100);
-    wait_sent();
-    wait_for_flush();
-    u_hbm.inject_read_error(1, 2'b10, 1'b1);
-    release_ring(0);
-    finish_test(50_000);
-  endtask
-
   // RESET AND POWER
   task automatic test_reset_mid();
     int waited;
@@ -475,7 +556,7 @@
     $display("reset at cycle %0d with %0d reads outstanding and %0d frames undelivered", cycle, tags_busy,
              frames_open());
     rst_n <= 1'b0;
-    wait_cycles(10);
+    wait_cycles(RESET_CYCLES);
     foreach (frames[id]) begin
       if (frames[id].state == F_SENT) begin
         frames[id].state = F_RESET;
@@ -545,7 +626,7 @@
       end
     end
     rst_n <= 1'b0;
-    wait_cycles(4);
+    wait_cycles(RESET_CYCLES);
     rst_n <= 1'b1;
     wait_cycles(4);
     finish_test();
@@ -594,13 +675,16 @@
       "flush_rewrite":      test_flush_rewrite();
       "exit_in_flight":     test_exit_in_flight();
       "drain_behind_write": test_drain_behind_write();
-      "drain_steady":       test_drain_steady();
+      "drain_steady":       test_drain_steady(60, 1500, 3000, 1'b1);
+      "drain_steady_60":    test_drain_steady(60, 60, 8000, 1'b0);
+      "drain_steady_1500":  test_drain_steady(1500, 1500, 500, 1'b1);
       "seg_exhaust":        test_seg_exhaust();
       "rd_slverr_intact":   test_rd_slverr_intact();
       "rd_slverr_garbage":  test_rd_slverr_garbage();
       "wr_err_stale":       test_wr_err_stale();
       "wr_err_list_full":   test_wr_err_list_full();
       "skip_at_ring_end":   test_skip_at_ring_end();
+      "rd_slverr_newest":   test_rd_slverr_newest();
       "reset_mid":          test_reset_mid();
       "power_idle":         test_power_idle();
       "random_1":           test_random();
