@@ -58,7 +58,7 @@ $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit-%/Vtb
 	scripts/run_tests.sh $< dv/unit/$*/tests.txt $(BUILD)/unit-$*/logs
 
-$(BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*)
+$(BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) $(wildcard dv/formal/sva/*)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o ../Vtb
@@ -68,7 +68,15 @@ test-top: $(BUILD)/top/Vtb
 
 test-unit: $(addprefix unit-,$(UNITS))
 
-test: test-unit test-top
+# Every suite runs even if another fails, and the last line sums them all.
+test:
+	rm -f $(addsuffix /logs/summary,$(addprefix $(BUILD)/unit-,$(UNITS)) $(BUILD)/top)
+	-$(MAKE) -k test-unit test-top
+	@cat $(addsuffix /logs/summary,$(addprefix $(BUILD)/unit-,$(UNITS)) $(BUILD)/top) 2>/dev/null | \
+	  awk -v suites=$(words $(UNITS) top) '{p += $$1; f += $$2; k += $$3; n++} \
+	  END {if (n != suites) {print "missing suite results"; f += suites - n} \
+	  if (k) print k " known failures, listed in dv/tests/known_failures.txt"; \
+	  print "total: " p " passed, " f " failed"; exit (f > 0)}'
 
 clean:
 	rm -rf $(BUILD)

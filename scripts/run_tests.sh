@@ -37,5 +37,6 @@ while read -r name args; do
   fi
 done <"$list"
 [ "$known" -eq 0 ] || echo "$known known failures, listed in dv/tests/known_failures.txt"
-echo "$passed passed, $failed failed"
+echo "$passed $failed $known" >"$logs/summary"
+echo "$suite: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

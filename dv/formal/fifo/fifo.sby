@@ -1,0 +1,21 @@
+[tasks]
+depth4
+depth3
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth4: read_slang -DFORMAL -G DEPTH=4 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo
+depth3: read_slang -DFORMAL -G DEPTH=3 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo
+prep -top fv_fifo
+memory_map
+opt -fast
+
+[files]
+../../../rtl/common/gtm_pkg.sv
+../../../rtl/common/gtm_fifo.sv
+fv_fifo.sv

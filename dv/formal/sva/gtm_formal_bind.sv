@@ -1,0 +1,31 @@
+// Binds the concurrent forms of the formal properties into the design.
+bind gtm_fifo gtm_fifo_sva #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH)
+) u_fifo_sva (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_push_valid (i_push_valid),
+  .o_push_ready (o_push_ready),
+  .i_push_data  (i_push_data),
+  .o_pop_valid  (o_pop_valid),
+  .i_pop_ready  (i_pop_ready),
+  .o_pop_data   (o_pop_data),
+  .o_count      (o_count)
+);
+
+bind gtm_adm gtm_adm_order_sva #(
+  .DEEP (DEEP)
+) u_adm_order_sva (
+  .i_clk         (i_clk),
+  .i_rst_n       (i_rst_n),
+  .i_in_valid    (i_in_valid),
+  .i_in_beat     (i_in_beat),
+  .o_pool_valid  (o_pool_valid),
+  .o_pool_beat   (o_pool_beat),
+  .o_spill_valid (o_spill_valid),
+  .o_spill_beat  (o_spill_beat),
+  .i_spill_ret   (i_spill_ret),
+  .o_spill_mode  (o_spill_mode),
+  .ring_r        (ring_r)
+);

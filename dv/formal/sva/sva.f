@@ -1,0 +1,3 @@
+dv/formal/sva/gtm_fifo_sva.sv
+dv/formal/sva/gtm_adm_order_sva.sv
+dv/formal/sva/gtm_formal_bind.sv

@@ -63,7 +63,7 @@ classes from on-chip SRAM to rings in HBM.
 The test command, run by CI from a clean clone:
 
 ```
-make lint elab test
+make lint elab && make -j 4 test
 ```
 
 | Target | What it does |
