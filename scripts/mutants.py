@@ -42,6 +42,8 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|sof|eof|last|lock|xoff|pause|spill|grant|req)\b|==|!=|&&|\|\|")
+RESET = re.compile(r"if \(!i_rst_n\) begin")
+LOOP = re.compile(r"^\s*for \(")
 SKIP = re.compile(r"^\s*(//|assert|a_|c_|`|import|module|endmodule|localparam|parameter|input|output|logic|typedef)")
 
 
@@ -56,11 +58,20 @@ def candidates():
                 continue
             path = os.path.join(folder, name)
             in_assert = False
+            reset_depth = 0
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     if "`ifndef SYNTHESIS" in text:
                         in_assert = True
-                    if in_assert or SKIP.match(text) or "property" in text:
+                    # Reset branches and loop headers are left out: a fault there
+                    # mostly changes nothing after reset or fails to build.
+                    if reset_depth:
+                        reset_depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+                        continue
+                    if RESET.search(text):
+                        reset_depth = 1
+                        continue
+                    if in_assert or SKIP.match(text) or "property" in text or LOOP.match(text):
                         continue
                     for _, pattern, _ in OPERATORS:
                         if re.search(pattern, text):
@@ -114,12 +125,17 @@ def draw(args):
         lines = [f"{c[2]}:{c[3]}" for c in pool if c[1] == kind]
         picked += shuf(lines, args.count // 2 if kind == "control" else args.count - args.count // 2, args.seed)
     tests = dict(item.split("=", 1) for item in args.test)
+    # A more specific test may be named for one file as file=suite:test
+    for item in args.test:
+        key, value = item.split("=", 1)
+        tests[key] = value
     next_id = len(rows) + 1
     for key in picked:
         unit, kind, path, number, text = keys[key]
         operator, new = mutate(text)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path, "line": number,
-                     "operator": operator, "old": text.strip(), "new": new.strip(), "test": tests[unit]})
+                     "operator": operator, "old": text.strip(), "new": new.strip(),
+                     "test": tests.get(os.path.basename(path), tests[unit])})
         next_id += 1
     write_table(rows)
     print(f"{len(picked)} rows added to {os.path.relpath(TABLE, ROOT)}")
@@ -180,10 +196,14 @@ def run(args):
         outcomes = list(pool.map(lambda row: run_one(row, work), rows))
     killed = 0
     failed = 0
+    gone = 0
     for row, outcome in zip(rows, outcomes):
         print(f"{row['id']} {row['unit']:5} {outcome:11} {row['test']}")
         killed += outcome == "killed"
-        failed += outcome != "killed"
+        gone += outcome == "line gone"
+        failed += outcome not in ("killed", "line gone")
+    if gone:
+        print(f"{gone} rows whose line is gone leave the table")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
