@@ -23,28 +23,28 @@ bench's ``tests.txt``.
      - high
      - HBM is one pool of 64 KiB segments with a free list, and each class's
        ring is a chain of segments, so one shared headroom covers every class
-     - TBD
+     - Spill bench ``jumbo_segment``; top ``deep_r1_eight`` (all classes lossless and spilled; 100 km in the long list)
    * - R2
      - XON hysteresis on the ring condition sat inside the XOFF band, so a
        class toggled on every evaluation and flooded span TX with PFC
      - high
      - The ring condition is gone. XON needs use below limit less
        ``XON_DELTA`` and XOFF wins a tie
-     - TBD
+     - Top ``r2_hold``; adm bench ``l2s_hysteresis``, ``s2l_hysteresis``
    * - R3
      - Global bank alternation put all of one class's one-cell frames in one
        bank, which ran dry with half the pool free
      - high
      - A class's next cell comes from the bank opposite the cell it links
        from, with fallback to the other bank
-     - TBD
+     - Top ``r3_alternate``; cell bench ``alternate_a``, ``alternate_s``
    * - R4
      - Writes winning bank collisions held span TX near 75 Gb/s while jumbo
        frames arrived
      - medium
      - Reads win, writes are posted through per-bank queues, and a frame is
        appended only after its last cell has left the queue
-     - TBD
+     - Top ``r4_drain``; cell bench ``drain_rate_a``, ``drain_rate_b``, ``pressure_*`` and the read-after-write assertion
    * - R5
      - Refill reservations ignored pool B's reserve and a lossless frame lost
        its tail
@@ -52,68 +52,69 @@ bench's ``tests.txt``.
      - One reservation count in pool B. Ingress frames reserve a maximum frame
        at SOF and refill reads are issued only while free cells less all
        reservations cover the block
-     - TBD
+     - Spill bench ``refill_pool_rule``; cell bench ``resv_a``, ``resv_s``; top ``deep_r5_reserve``
    * - R6
      - A write error left stale data that was read back as a good block
      - high
      - Block header with class, per-class sequence and a check. S3 adds an
        on-chip list of failed writes
-     - TBD
+     - Spill bench ``wr_err_stale``; top ``deep_wr_err``
    * - R7
      - SLVERR on a block holding a record header flushed the whole ring
      - high
      - The block header names the first record that starts in the block, and
        no error stops the ring. S6 extends this so no frame is lost
-     - TBD
+     - Spill bench ``rd_slverr_intact``, ``rd_slverr_garbage``; top ``deep_slverr_intact``, ``deep_slverr_garbage``
    * - R8
      - The reset state contradicted the pre-allocated tails, so a frame in the
        first cycle after reset had no cell
      - medium
      - Tails reset to fixed cells marked used, ready queues reset to constant
        cells
-     - TBD
+     - Top ``first_cycle``; cell bench ``reset_a``, ``reset_b``, ``reset_s`` with the conservation assertion
    * - R9
      - A spilling class under steady traffic never leaves spill mode
      - medium
-     - Replaced by S4
-     - TBD
+     - The rule stays: new frames follow the ring until it drains. S4 adds a
+       way out at steady load
+     - Spill bench ``drain_steady``, ``drain_steady_60``, ``drain_steady_1500``, which still fail (known issues)
    * - R10
      - A whole-block flush could overwrite unread data of the previous lap
      - medium
      - With segments a writer only writes blocks of its own tail segment
-     - TBD
+     - Spill bench ``flush_rewrite`` and the header read-back of ``jumbo_segment``
    * - R11
      - A refresh just below the pause time let the far end's timer lapse
        behind a jumbo frame
      - high
      - Refresh every half pause time, and no pause time below 512 quanta
-     - TBD
+     - Top ``r11_refresh_25``, ``r11_refresh_50``, ``r11_refresh_100`` (shortened); full length in the long list
    * - R12
      - The pause-reaction budget left out our own PFC frame and wire overhead
        and came to 41 cycles at 25 Gb/s
      - high
      - The scheduler commits by queued wire time with room for one PFC frame
-     - TBD
+     - Top ``r12_react_25``, ``r12_react_50``, ``r12_react_100``, ``pause_react_*``
    * - R13
      - The bandwidth budget used a 61-byte frame, while the worst is 65 bytes
        in two cells
      - low
      - Budget corrected to 0.702 cells a cycle
-     - TBD
+     - Top ``r13_small``; cell bench ``b2b_a``
    * - R14
      - Lossy classes were left out of the shared total, so lossy traffic
        starved lossless classes
      - high
      - The total counts every class, and lossy classes tail-drop against their
        threshold and the shared pool
-     - TBD
+     - Top ``lossy_flood``; adm bench ``l2s_lossy``, ``s2l_lossy``
    * - S1
      - PFC vectors were sent and applied in class numbers, so a PCP map other
        than the identity paused the wrong priorities and overran the headroom
      - high
      - Timers are per wire priority. Received vectors and sent XOFF vectors are
        translated through the receive map of the direction concerned
-     - TBD
+     - Top ``pcp_map``
    * - S2
      - Paused spilling classes took every pool B cell and stalled the refill of
        a class that was not paused, and a refill target under one maximum
@@ -121,30 +122,30 @@ bench's ``tests.txt``.
      - high
      - Each class is guaranteed cells for one maximum frame and one block of
        its own refill, and smaller refill targets are rejected
-     - TBD
+     - Spill bench ``refill_limit``, ``refill_pool_rule`` cover the limits. The case itself (seven paused classes, class 7 refilling) has no test yet
    * - S3
      - A failed HBM write, after a reset or on the rewrite of a flushed block,
        let old data pass every header test
      - high
      - Failed writes are kept on chip until the unpacker passes the block,
        which is then treated as bad
-     - TBD
+     - Spill bench ``wr_err_stale``, ``wr_err_list_full``; Murphi finding 3 in the ordering models
    * - S4
      - After one pause, a class under steady 60% load never left HBM
      - medium
      - When a class's ring is caught up its staged frames go straight to pool
        B, and its partial block is flushed at once
-     - TBD
+     - Spill bench ``drain_steady`` variants (failing, known issue); top ``deep_load60`` from reset
    * - S5
      - The gated spill clock could stay off through reset, so its synchronous
        reset never took effect
      - high
      - The clock-gate enable is forced high during reset
-     - TBD
+     - Spill bench ``reset_mid`` and the reset checks of every spill test (enable high in reset)
    * - S6
      - SLVERR on a refill read dropped frames that must be delivered flagged,
        and the drop count was ambiguous
      - medium
      - Each block header repeats the previous block's record-start map, and
        the newest block's map is kept on chip
-     - TBD
+     - Spill bench ``rd_slverr_garbage``, ``rd_slverr_newest``, ``skip_at_ring_end``

@@ -155,6 +155,9 @@ Flow control
   named with time zero. While any class is XOFF, a refresh is sent every half
   pause time in that port's quanta.
 - A pause received on one port never changes what is sent on the other port.
+- A link partner sends untagged frames under its port priority and holds them
+  while that priority is paused. For a lossless default class, the port
+  priority must map to the default class through that port's PCP map.
 
 HBM master
 ----------

@@ -63,6 +63,11 @@ Notes on classification:
 - A data frame tagged with TPID 0x8100 takes class ``pcp_map[PCP]`` of the
   receive port's configuration. Any other frame takes ``default_class``. The
   tag is kept in the forwarded frame.
+- A PFC frame names priorities, never untagged frames. A partner sends its
+  untagged frames under its port priority (0 unless configured) and must hold
+  them while that priority is paused. ``default_class`` of a lossless class
+  must therefore be the class that priority maps to, because untagged frames
+  that ignore our XOFF are not covered by any headroom.
 - A MAC control frame is recognised only by the EtherType at bytes 12 and 13.
   A tagged frame is always a data frame.
 - A PFC frame longer than 60 bytes is accepted. Its fields are taken from the

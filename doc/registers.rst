@@ -18,6 +18,11 @@ access cycle, so the new value drives the units from the cycle in which
 register, and a write with a checked field is judged on the merged word (old
 bytes where the strobe is low). ``PPROT`` is not used.
 
+Transfers may follow each other with no idle cycle: ``PSEL`` stays high,
+``PENABLE`` drops for the next setup phase, and the next transfer again takes
+one wait state. A cycle with ``PENABLE`` high and ``PSEL`` low is not an
+access. It is ignored and flagged by an assertion.
+
 While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
 access whose setup phase falls in the first cycle after reset is handled
 normally.

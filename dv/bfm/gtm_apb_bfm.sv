@@ -82,9 +82,13 @@ module gtm_apb_bfm
         rdata_of[completed]  = i_prdata;
         slverr_of[completed] = i_pslverr;
       end
-      o_psel    <= 1'b0;
+      // A back-to-back transfer keeps PSEL high into its setup phase, so PSEL
+      // is not dropped here and raised again in the same time step.
       o_penable <= 1'b0;
-      o_pwrite  <= 1'b0;
+      if (idle_cycles > 0 || req_q.size() == 0) begin
+        o_psel   <= 1'b0;
+        o_pwrite <= 1'b0;
+      end
       repeat (idle_cycles) @(posedge i_clk);
       if (trace)
         $display("[%0d] apb %s %h data %h pslverr %b after %0d cycles", now, req.write ? "write" : "read",

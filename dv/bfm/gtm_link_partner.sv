@@ -34,6 +34,7 @@ module gtm_link_partner
   bit          random_order = 1'b1;  // pick among ready priorities at random, else in turn
   logic [47:0] src_mac = 48'h02_00_00_00_00_AA;
   int          load_percent = 100;   // offered load of data frames
+  int          untagged_prio = 0;    // priority that holds untagged frames while paused
 
   // RESULTS
   gtm_frame    rx_q[$];              // frames seen at the block transmit port
@@ -202,7 +203,7 @@ module gtm_link_partner
           int pick;
           ready.delete();
           for (int p = 0; p <= NUM_PRIOS; p++)
-            if (gen_q[p].size() > 0 && (p == UNTAGGED || !paused(p))) ready.push_back(p);
+            if (gen_q[p].size() > 0 && !paused((p == UNTAGGED) ? untagged_prio : p)) ready.push_back(p);
           if (ready.size() > 0) begin
             pick = ready[0];
             if (random_order) pick = ready[$urandom_range(ready.size() - 1)];

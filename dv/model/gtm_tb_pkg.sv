@@ -56,7 +56,11 @@ package gtm_tb_pkg;
 
   // Shows the first few errors of every kind, so a flood of one kind hides no other
   function automatic void tb_error(string message);
-    string kind = message.substr(0, (message.len() < 24) ? message.len() - 1 : 23);
+    string kind = "";
+    // The kind is the message's start with its digits left out, so one check
+    // with changing numbers counts as one kind
+    for (int i = 0; i < message.len() && kind.len() < 24; i++)
+      if (!(message[i] inside {["0":"9"]})) kind = {kind, message.substr(i, i)};
     if (error_count == 0) first_error = message;
     error_count++;
     if (!kinds_seen.exists(kind)) kinds_seen[kind] = 0;

@@ -481,6 +481,19 @@ module gtm_regs
   endproperty
   a_master_setup_first: assert property (p_master_setup_first);
 
+  // An enable without a select is ignored here, so flag it at the source
+  property p_master_enable_selected;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_penable |-> i_psel;
+  endproperty
+  a_master_enable_selected: assert property (p_master_enable_selected);
+
+  property p_master_enable_drops;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      access && o_pready |=> !i_penable;
+  endproperty
+  a_master_enable_drops: assert property (p_master_enable_drops);
+
   property p_master_holds_access;
     @(posedge i_clk) disable iff (!i_rst_n)
       access && !o_pready |=> access && $stable(i_paddr) && $stable(i_pwrite)
