@@ -148,10 +148,11 @@ Findings
    - Seen: the charge stays outstanding, so ``adm_s2l`` keeps the spill bit and
      counts the lost bytes in the class's use until the class's next block is
      written.
-   - Proposed fix: end a skip run also at the end of a burst whose end was the
+   - Fix, built: a skip run also ends at the end of a burst whose end was the
      committed pointer when the read was issued. A committed pointer is always
      the end of a record, so the next read starts on a record header. The model
-     passes with this fix. Unit test ``skip_at_ring_end``.
+     passes with this fix. Unit tests ``skip_at_ring_end`` and
+     ``rd_slverr_newest``.
 
 3. Holding ``BREADY`` low while the failed-write list is full can deadlock.
 
@@ -162,10 +163,12 @@ Findings
      record.
    - Expected: the ring continues (no error stops the ring).
    - Seen: no write commits again and every spilling class stops.
-   - Proposed fix: hold ``BREADY`` low only for an error response that finds
-     the list full (which needs ``BREADY`` to depend on ``BRESP``), or keep one
-     failed lane range per class, which needs no limit. The model passes with
-     the first. Unit test ``wr_err_list_full``.
+   - Fixes considered: hold ``BREADY`` low only for an error response that
+     finds the list full (which needs ``BREADY`` to depend on ``BRESP``), or
+     keep one failed block range per class, which needs no limit. The model
+     passes with the first. The RTL builds the second (``BREADY`` is never
+     held, see the deep path section), which the model does not include. Unit
+     test ``wr_err_list_full``.
 
 4. The admission exit test needs both of its guards, read strictly.
 

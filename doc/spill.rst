@@ -62,7 +62,8 @@ Charge return
 ~~~~~~~~~~~~~
 
 ``o_ret`` carries one return for every frame appended through writer 1 and
-for every drop. It is registered on the ungated clock.
+for every drop. It is registered on the ungated clock and is forced to zero
+while ``i_rst_n`` is low, including the first cycle of a reset.
 
 - Append: one cycle after ``i_pb_append`` pulses, ``o_ret`` returns
   ``record_bytes(i_pb_append.bytes)`` for ``i_pb_append.cls`` with ``drop``
@@ -243,23 +244,40 @@ part of a frame of the class. A staged frame of a caught-up class goes straight
 from staging to writer 1 (drain-through) when
 ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
 ``i_pb_avail ≥ ceil(len/64) + 4``. It reserves its cells while it is written,
-and its charge is returned at its append like any refilled frame. Otherwise
-the frame is packed and the class goes back to its ring.
+and its charge is returned at its append like any refilled frame.
 
-A staged frame of a class that is about to catch up waits at the head of
-staging instead of being packed. About to catch up means all of:
+A staged frame that cannot drain through waits at the head of staging, instead
+of being packed, while all of these hold:
 
-- the class is not caught up, and at most one block lies between its read
-  position and its committed pointer;
-- its pool B cells plus 8 are below ``max(REFILL_CELLS[c], 152)``;
-- staging has at least 160 words free.
+- its class is about to catch up, or a frame of the class has waited or
+  drained through since the class's last packed or dropped frame;
+- staging has at least 160 words free;
+- the frame has waited fewer than ``HOLD_CYCLES`` = 1,024 cycles.
 
-The wait lasts at most ``HOLD_CYCLES`` = 1,024 cycles, after which the frame
-is packed. Frames of other classes behind it wait too. During the wait the
-partial block is flushed at once, its records are read back, and the frame then
-drains through. ``adm_s2l`` clears the spill bit at the first SOF of the class
-that finds the charges equal, which needs a gap before that SOF longer than the
-drain-through latency of the frame before it.
+Otherwise the frame is packed and the class goes back to its ring. Frames of
+other classes behind a waiting frame wait too. A class is about to catch up when
+it is not caught up, at most one block lies between its read position and its
+committed pointer, and its pool B cells plus 8 are below
+``max(REFILL_CELLS[c], 152)``.
+
+The wait covers two cases. A class about to catch up has its partial block
+flushed at once, its records are read back, and the frame then drains through.
+The class keeps waiting when later commits of blocks that were packed before
+the wait open a gap of more than one block to its read position again, because
+a write response can lag its write by 500 ns (200 cycles) and the blocks
+packed in that time commit during the wait.
+
+A class that has just caught up, but whose pool B share or pool B itself is
+short of the frame's cells, keeps the frame in staging while pool B egress makes
+room. Without this case the refilled frames and the frames held during
+the catch-up fill the class's share, and the next frame sends the class back to
+its ring, so a class under steady load never stays caught up. A class that
+enters spill mode is caught up with its share full, and its first frame is
+packed at once because no frame of the class has waited or drained through.
+
+``adm_s2l`` clears the spill bit at the first SOF of the class that finds the
+charges equal, which needs a gap before that SOF longer than the drain-through
+latency of the frame before it.
 
 Errors
 ~~~~~~
@@ -320,16 +338,28 @@ Skipping
   stops the ring.
 
 Failed writes
-  Up to four failed writes are kept exactly as class, block number and the
-  lanes their write committed. Further failures while the list is full widen a
-  per-class range of block numbers instead, and every block in the range is
-  bad. An entry is retired when a read of its block has covered every lane its
-  write committed, and the range when the unpacker finishes a read past it. A
-  block in the list or the range is bad even when its header passes, because
+  ``o_hbm_bready`` is never held low, whatever the state of the failed-write
+  record. Holding it while the record is full could deadlock, because a failed
+  block can need a later write of its class to commit before any entry can be
+  retired.
+
+  - A failed write that finds a free entry in the list of four is kept exactly,
+    as its class, its block number and the lanes its write committed (its
+    commit lane when the commit lies in that block, all 32 otherwise).
+  - A failed write that finds the list full widens its class's range instead.
+    The first such failure sets both ends of the range to its block, a later one
+    moves the upper end to its block, and the range keeps the lanes committed by
+    the write of its upper block. Every block from the lower to the upper end is
+    bad, including blocks between them whose writes succeeded.
+  - A list entry is retired when a burst of its block has been unpacked that
+    reads up to at least the lanes its write committed.
+  - The range is retired when a burst of the class has been unpacked for a
+    block past its upper end, or for its upper block reading up to at least the
+    lanes that block's write committed.
+
+  A block in the list or the range is bad even when its header passes, because
   the memory may hold stale but well-formed data (from before a reset, or an
-  earlier flush of the same block). Responses are never stalled, because a
-  full list could otherwise wait for a commit that only a later response can
-  make.
+  earlier flush of the same block).
 
 Power
 ~~~~~
@@ -366,7 +396,7 @@ Latencies and counts
      - at most 128
    * - ``o_room``
      - high while at least 80 words are free and at most 112 frames are
-       staged
+       staged, and low while ``i_rst_n`` is low
    * - Reads outstanding
      - at most 64, one per tag
    * - Reads and writes issued
@@ -385,6 +415,16 @@ Latencies and counts
      - 152 cells
    * - ``HOLD_CYCLES``
      - 1,024
+
+Room
+  ``o_room`` means room for one maximum frame plus 4 beats, the most that can
+  reach staging after ``adm_s2l`` samples it. A maximum frame takes 72 words.
+  Each beat in flight can start a frame of its own and take a word, and one
+  more word covers a first beat waiting for its pair, so 77 words are needed
+  and 80 are required. The frame limit leaves 16 descriptors for the frames in
+  flight. ``o_room`` is low in reset, so no frame is accepted while staging is
+  in reset. A SOF in the first cycle after reset does not need it, because every
+  spill bit is clear and pool B is empty then.
 
 Events
   ``refilled`` pulses for every frame appended through writer 1 (a copy of

@@ -664,28 +664,33 @@ module gtm_spill
   assign seg_ret_pop  = !i_pb_append.valid && seg_ret_valid;
   assign skip_ret_pop = !i_pb_append.valid && !seg_ret_valid && skip_ret_valid;
 
+  gtm_charge_ret_t ret_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ret <= '0;
+      ret_r <= '0;
     end else begin
-      o_ret <= '0;
+      ret_r <= '0;
       if (i_pb_append.valid) begin
-        o_ret.valid  <= 1'b1;
-        o_ret.cls    <= i_pb_append.cls;
-        o_ret.charge <= BYTE_CNT_W'(record_bytes(i_pb_append.bytes));
+        ret_r.valid  <= 1'b1;
+        ret_r.cls    <= i_pb_append.cls;
+        ret_r.charge <= BYTE_CNT_W'(record_bytes(i_pb_append.bytes));
       end else if (seg_ret_valid) begin
-        o_ret.valid  <= 1'b1;
-        o_ret.cls    <= seg_ret_data[LEN_W+:CLASS_W];
-        o_ret.charge <= BYTE_CNT_W'(record_bytes(seg_ret_data[LEN_W-1:0]));
-        o_ret.drop   <= 1'b1;
+        ret_r.valid  <= 1'b1;
+        ret_r.cls    <= seg_ret_data[LEN_W+:CLASS_W];
+        ret_r.charge <= BYTE_CNT_W'(record_bytes(seg_ret_data[LEN_W-1:0]));
+        ret_r.drop   <= 1'b1;
       end else if (skip_ret_valid) begin
-        o_ret.valid  <= 1'b1;
-        o_ret.cls    <= skip_ret_data[LANE_W+1+:CLASS_W];
-        o_ret.charge <= BYTE_CNT_W'(skip_ret_data[LANE_W:0]) << 3;
-        o_ret.drop   <= 1'b1;
+        ret_r.valid  <= 1'b1;
+        ret_r.cls    <= skip_ret_data[LANE_W+1+:CLASS_W];
+        ret_r.charge <= BYTE_CNT_W'(skip_ret_data[LANE_W:0]) << 3;
+        ret_r.drop   <= 1'b1;
       end
     end
   end
+
+  // Forced to its reset value for the whole reset, including its first cycle
+  assign o_ret = i_rst_n ? ret_r : '0;
 
   // EVENTS (UNGATED)
   gtm_spill_evt_t evt;

@@ -106,6 +106,7 @@ module gtm_spill_pack
   logic [REC_LANES_W-1:0]  ctx_left_r;    // lanes of the record not yet placed
   logic [LANE_BITS-1:0]    carry_r;       // lane 7 of the previous beat, or the record header
   logic [15:0]             hold_cnt_r;
+  logic [NUM_CLASSES-1:0]  catching_r;    // waited or drained since the last packed frame
 
   // DISPATCH DECISION
   logic [REC_LANES_W-1:0]  head_lanes;
@@ -130,7 +131,8 @@ module gtm_spill_pack
                && !emit_busy_r[i_head_cls]
                && ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats}))
                && (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK)));
-    hold     = !drain_ok && i_closing[i_head_cls] && !i_caught_up[i_head_cls]
+    hold     = !drain_ok
+               && ((i_closing[i_head_cls] && !i_caught_up[i_head_cls]) || catching_r[i_head_cls])
                && (hold_cnt_r < 16'(HOLD_CYCLES))
                && (i_free_words >= STAGE_PTR_W'(HOLD_FREE_WORDS));
     need_seg = !cur_seg_r[i_head_cls]
@@ -381,6 +383,7 @@ module gtm_spill_pack
       ctx_idx_r   <= '0;
       ctx_left_r  <= '0;
       hold_cnt_r  <= '0;
+      catching_r  <= '0;
     end else begin
       if (dispatch) begin
         ctx_valid_r <= 1'b1;
@@ -402,6 +405,16 @@ module gtm_spill_pack
         hold_cnt_r <= '0;
       end else if (held) begin
         hold_cnt_r <= hold_cnt_r + 16'd1;
+      end
+
+      // Once a class waits to catch up it keeps waiting, also while later
+      // commits open a gap to its read position again, and after it caught up
+      // it waits for pool B room instead of going back to its ring. Both end
+      // when a frame of the class is packed.
+      if (dispatch) begin
+        catching_r[i_head_cls] <= (dispatch_act == ACT_DRAIN);
+      end else if (held) begin
+        catching_r[i_head_cls] <= 1'b1;
       end
     end
   end
