@@ -155,7 +155,10 @@ def test_line(suite, test):
 def run_one(row, work):
     tree = os.path.join(work, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    # The copy is of the committed tree, so files being edited take no part
+    os.makedirs(tree)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -189,7 +192,8 @@ def run_one(row, work):
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -218,6 +222,7 @@ def main():
     p_draw.add_argument("--test", nargs="+", required=True, help="unit=target:test for each unit")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
+    p_run.add_argument("--ids", nargs="*", default=[])
     p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
