@@ -93,7 +93,8 @@ jobs running.
      - States
      - Time
      - Result
-   * - ``msg_spec`` (deep path section as written)
+   * - ``msg_spec`` (the first deep path specification, before the fixes;
+       no longer a target, its failure is kept by a witness run)
      - 1,174,713
      - 179 s
      - Progress violated (finding 2)

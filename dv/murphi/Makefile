@@ -10,7 +10,7 @@ STALL_FIX := 's/^  FWL_STALL: 1;/  FWL_STALL: 0;/'
 SKIP_FIX  := 's/^  SKIP_END: 0;/  SKIP_END: 1;/'
 FIXED     := $(STALL_FIX) $(SKIP_FIX)
 
-SPEC_RUNS    := msg_spec pipe_spec
+SPEC_RUNS    := pipe_spec
 FIXED_RUNS   := msg_fixed msg_fixed_release pipe_four_frames
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
                 pipe_open_at_eof pipe_no_eof_guard \
@@ -24,13 +24,14 @@ spec: $(SPEC_RUNS)
 fixed: $(FIXED_RUNS)
 witness: $(WITNESS_RUNS)
 
-# THE SPECIFICATION AS WRITTEN
-msg_spec:
-	$(RUN) $(MSG) $@ $(BUILD) pass
+# THE SPECIFICATION
+# The message model of the first specification failed liveness, which the
+# witness msg_skip_to_next_block keeps showing. The design takes the fixes, so
+# the fixed runs below are the message model of the specification.
 pipe_spec:
 	$(RUN) $(PIPE) $@ $(BUILD) pass
 
-# WITH THE PROPOSED FIXES
+# WITH THE FIXES THE DESIGN TAKES
 msg_fixed:
 	$(RUN) $(MSG) $@ $(BUILD) pass $(FIXED)
 msg_fixed_release:
