@@ -79,7 +79,11 @@ These run in every test.
    * - Per-class order and exactly-once delivery
      - A transmitted frame must be at the head of its class queue. Lossy
        frames ahead of it count as dropped, a lossless frame ahead of it is an
-       error. Every lossless byte in equals every lossless byte out at the end
+       error. Every lossless byte in equals every lossless byte out at the end.
+       In the HBM error tests a frame may leave with ``tuser`` set and other
+       bytes, and lossless frames may be missing. The model counts both, and
+       the test matches them against ``HBM_ERR_FRAMES`` and
+       ``HBM_LOST_FRAMES``
      - Lossless in-order delivery, invariants 1 and 2
    * - Headroom never overrun
      - ``L2S_TOTAL`` and ``S2L_TOTAL`` (status, sampled every cycle) never
@@ -225,6 +229,70 @@ Tests in make test-top
      - 2,000 frames each way at 60% load without pauses: no byte written to
        HBM and the spill clock enable high in under 1% of cycles
      - Power target
+   * - ``deep_pause_refill``
+     - Class 0 spills under a local pause. After the local XON, once refill
+       reads are outstanding, the far extender pauses every priority on span
+       RX with local-to-span frames queued, and no data frame may leave span
+       TX for 8,000 cycles. With refill reads outstanding again, the local
+       switch pauses class 0 for 20,000 cycles. The frames of class 0
+       refilled during that pause are printed
+     - Span pause during refill, local pause of a refilling class
+   * - ``deep_exit_inflight``
+     - Class 2 spills under a local pause. After the XON, 60 more frames keep
+       its ring busy, then single probe frames follow every 500 cycles until
+       ``SPILL_MODE`` bit 2 reads clear (at most 60 probes). The time to the
+       exit is printed. Then 200 frames at 50% load must leave
+       ``S2L_SPILL_FRAMES[2]`` and the bytes written to HBM unchanged
+     - Exit from spill mode with bursts in flight, R9
+   * - ``deep_jumbo_segment``
+     - ``SEG_COUNT`` 4. Three rounds of a local pause of class 3 with 16
+       frames of 9,212 bytes and 6 small ones, each drained before the next.
+       ``SEG_USED`` must reach 2 or more, and no frame is dropped
+       (``SEG_DROP_FRAMES`` zero)
+     - Records across segment boundaries, segment reuse, R1
+   * - ``deep_slverr_intact``
+     - Class 0 spills, and the first refill read after the XON returns
+       ``SLVERR`` with intact data. Between 1 and 8 frames leave flagged with
+       their own bytes, ``HBM_ERR_FRAMES`` equals the flagged frames seen,
+       ``HBM_RD_RESP_ERR`` is 1, ``IRQ_STATUS`` bit 3 is set, frames sent after
+       the error leave clean, and the block ends idle (charges returned,
+       ``SPILL_MODE`` zero)
+     - SLVERR on a refill read, R7
+   * - ``deep_slverr_garbage``
+     - As ``deep_slverr_intact`` with garbage data in the errored burst.
+       Frames may leave flagged with other bytes or be dropped. Frames dropped
+       must be counted by ``HBM_LOST_FRAMES`` (at least one run, at most one
+       per frame) and bit 5 of ``IRQ_STATUS``
+     - SLVERR over a record header, R7
+   * - ``deep_wr_err``
+     - Class 1 spills under a local pause. A partial block is flushed, then
+       its rewrite with two more frames gets ``SLVERR``, so HBM keeps the
+       earlier well-formed copy. A later write fails too. After the XON the
+       two frames of the failed rewrite must not leave clean,
+       ``HBM_WR_RESP_ERR`` is 2 and bit 2 of ``IRQ_STATUS`` is set, with the
+       accounting of ``deep_slverr_garbage``
+     - R6
+   * - ``deep_r1_eight``
+     - ``SPAN_KM`` 10, every class lossless. A long local pause of every
+       class (refreshed every 60,000 cycles) while 700 frames of every size
+       arrive, so every ``S2L_SPILL_FRAMES[c]`` is nonzero. Then 300 more frames with random
+       local pauses. No drop, no overrun, no segment drop
+     - R1
+   * - ``deep_r5_reserve``
+     - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 3,
+       which are paused, so pool B and not the class limits stops their
+       refill. 40 frames of 9,212 bytes of class 5 arrive among theirs. At
+       least one class 5 frame must start with refill reads outstanding and
+       one with under 300 pool B cells free, and no frame is dropped. The
+       least pool B free count is printed
+     - R5
+   * - ``deep_line_rate_small``
+     - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
+       every class, then 10,000 frames of 65 bytes on all eight priorities.
+       Local TX at 97 Gb/s or more, every class spilled, and the record bytes
+       of the spilled frames (80 bytes each) fill at least 95% of the write
+       bursts' 248 record bytes
+     - Line rate through HBM with small frames, burst fill
 
 Long runs
 ---------
@@ -234,17 +302,17 @@ Long runs
 with 5,000 frames each way, and ``line_rate_100km``, which keeps the reset
 configuration (100 km of fiber, 196,000 cycles each way, and the HBM path with
 500 ns reads and 20% backpressure) for 3,000 frames each way.
+``deep_r1_eight_100km`` is ``deep_r1_eight`` at ``SPAN_KM`` 100.
 
 Not covered yet
 ---------------
 
-- The rest of the deep path at the top: at least 95% of bursts full of
-  records while spilling (the HBM slave counts strobes, which the block always
-  sets, so the fill of a burst is not seen yet), a span pause arriving with
-  refill reads outstanding, a class leaving spill mode with its last burst in
-  flight, a jumbo frame across a segment boundary, SLVERR on a refill read, a
-  failed write (R6, R7), R1 with all eight classes lossless at 100 km, R5 and
-  R9. Apart from the ``deep_`` tests, the tests above run with
+- The fill of a write burst is measured as record bytes over bursts, not per
+  burst, because the HBM slave sees every strobe set. R9's steady-traffic
+  case is not run at the top.
+- In ``deep_slverr_intact`` the flagged frames are counted and bounded, but
+  which frames were flagged is not predicted from the errored burst.
+- Apart from the ``deep_`` tests, the tests above run with
   ``SPILL_CTRL.enable`` clear, ``SPAN_KM`` of 0 and ``S2L_POOL_LIMIT`` of
   150,000 bytes, so pool B alone holds the span-to-local backlog.
 - A 100 km span with the default deep configuration.

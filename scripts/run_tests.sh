@@ -9,6 +9,7 @@ sim="$1"
 list="$2"
 logs="$3"
 suite="$(basename "$(dirname "$list")")"
+[ "$suite" = "tests" ] && suite=top
 known_file="$(dirname "$0")/../dv/tests/known_failures.txt"
 mkdir -p "$logs"
 passed=0

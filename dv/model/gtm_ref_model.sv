@@ -53,6 +53,12 @@ class gtm_model;
   bit       check_xoff_prediction = 1'b1;
   bit       check_conservation = 1'b1;
   bit       expect_hbm_err = 1'b0;
+  // A bad HBM block may deliver a flagged frame with other bytes or length, or
+  // drop frames, so with hbm_err_loose those outcomes are counted, not failed.
+  bit       hbm_err_loose = 1'b0;
+  longint   hbm_err_seen = 0;        // flagged frames at local TX
+  longint   hbm_err_undecoded = 0;   // flagged frames that name no testbench frame
+  longint   hbm_gap_frames = 0;      // lossless frames skipped while loose
   longint   pause_violations = 0;
 
   function void clear();
@@ -90,6 +96,9 @@ class gtm_model;
       lossless_bytes_out[d] = 0;
       overrun_events[d] = 0;
     end
+    hbm_err_seen = 0;
+    hbm_err_undecoded = 0;
+    hbm_gap_frames = 0;
   endfunction
 
   function new();
@@ -238,6 +247,13 @@ class gtm_model;
       check_pfc_tx(port, f);
       return;
     end
+    if (f.err && expect_hbm_err) hbm_err_seen++;
+    if (!decode_data_frame(f, fdir, seq) && f.err && hbm_err_loose) begin
+      hbm_err_undecoded++;
+      tx_data[port]++;
+      tx_bytes[port] += f.len();
+      return;
+    end
     if (!decode_data_frame(f, fdir, seq)) begin
       tb_error($sformatf("port %0d: transmitted frame of %0d bytes is not a testbench frame",
                          port, f.len()));
@@ -256,7 +272,10 @@ class gtm_model;
         found = 1'b1;
         for (int j = 0; j < i; j++) begin
           gtm_frame skipped = exp_q[dir][c].pop_front();
-          if (adm_cfg(dir).lossless[c])
+          if (adm_cfg(dir).lossless[c] && hbm_err_loose) begin
+            hbm_gap_frames++;
+            lossless_bytes_in[dir] -= skipped.len();
+          end else if (adm_cfg(dir).lossless[c])
             tb_error($sformatf("dir %0d class %0d: lossless frame seq %0d missing or out of order (seq %0d came first)",
                                dir, c, skipped.seq, seq));
           else lossy_drops[dir][c]++;
@@ -277,9 +296,10 @@ class gtm_model;
     buf_record[dir][expected.cls] -= record_of(expected.len());
     tx_data[port]++;
     tx_bytes[port] += f.len();
-    if (adm_cfg(dir).lossless[expected.cls]) lossless_bytes_out[dir] += f.len();
+    if (adm_cfg(dir).lossless[expected.cls])
+      lossless_bytes_out[dir] += (f.err && hbm_err_loose) ? expected.len() : f.len();
 
-    if (!same_bytes(f, expected))
+    if (!same_bytes(f, expected) && !(f.err && hbm_err_loose))
       tb_error($sformatf("port %0d: frame seq %0d class %0d data differs (len %0d, expected %0d)",
                          port, seq, expected.cls, f.len(), expected.len()));
     if (f.err && !expect_hbm_err)

@@ -268,6 +268,8 @@
     set_pcp_map(PORT_SPAN, span_map);
     set_port_ctrl(PORT_LOCAL, 2, 1'b1, 1'b1);
     set_port_ctrl(PORT_SPAN, 4, 1'b1, 1'b1);
+    u_local.untagged_prio = 2;  // local map: priority 2 is the default class 2
+    u_span.untagged_prio  = 4;  // span map: priority 4 is the default class 4
     apb_sync();
 
     // Priority 3 from the far end pauses class 5 on span TX
@@ -592,7 +594,7 @@
 
   // One process per test keeps each generated coroutine small.
   bit   test_started = 1'b0;
-  string known_tests[$] = '{"line_rate_100km", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
+  string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_line_rate_small", "line_rate_100km", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
 
   initial begin
     wait (test_started);

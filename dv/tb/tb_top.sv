@@ -276,6 +276,7 @@ module tb_top;
 
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
+  `include "tb_deep_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
