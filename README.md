@@ -63,7 +63,7 @@ classes from on-chip SRAM to rings in HBM.
 The test command, run by CI from a clean clone:
 
 ```
-make lint elab && make -j 4 test
+make lint elab formal && make -j 4 test
 ```
 
 | Target | What it does |
@@ -71,6 +71,8 @@ make lint elab && make -j 4 test
 | `make lint` | Verilator `-Wall` and slang on the whole block |
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`) and the top-level tests, self-checking, fixed seeds |
+| `make formal` | SymbiYosys proofs of the spill ordering rule, the FIFO and the cell allocator, and a bounded check of cell conservation |
+| `make test-top-long` | long top-level runs (100 km span, full-length refresh), not in CI |
 | `make model` | Murphi models of the spill ordering protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and timing at 400 MHz with the OpenROAD flow (not in CI) |
 | `make mutants` | planted one-line faults from `dv/mutants.tsv` against their tests |
@@ -80,8 +82,58 @@ machine. `.ci/run` installs scapy from PyPI.
 
 ## Measured results
 
-RESULTS
+Figures from the runs of this revision. Each names the make target and test
+that measured it. The requirements' targets are quoted as written.
+
+| Target | Measured | Source |
+|---|---|---|
+| Line rate each way, 65-byte client frames | 99.96 Gb/s on local TX and on span TX, 100.00 Gb/s offered | `make test`, top `r13_small` |
+| Line rate through the HBM path, frames of 60 to 9,212 bytes | 100.00 Gb/s on local TX with every frame through HBM | `make test`, top `deep_line_rate` |
+| Line rate through the HBM path, 500 ns read latency, 20% backpressure | 99.8 Gb/s into staging with no stall, 131 Gb/s refill | `make test`, spill `line_rate` |
+| 60% load without pauses: no bytes to HBM, spill unit enabled under 1% of cycles | 0 bytes, enabled in 0 of 231,430 cycles | `make test`, top `deep_load60` |
+| While spilling, at least 95% of bursts full | 98.6% | `make test`, spill `full_bursts` |
+| No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
+| Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
+| Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
+| XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
+| Spill ordering rule, FIFO | proved (k-induction, PDR) | `make formal` |
+| Cell conservation | bounded, depth 11 (32 cells) | `make formal` |
+| 400 MHz at the slow corner | `gtm_pfc`, `gtm_adm`, `gtm_cell`, `gtm_sched`, `gtm_regs` and the RAM wrappers, each synthesized alone from an earlier revision, meet it (worst +856 ps in `gtm_sched`). `gtm_spill` and the whole top did not finish synthesis | `make synth SYN_TOP=<unit>` |
 
 ## Known issues
 
-KNOWN
+Each line is a missed target, a failing test, a feature not yet built or a
+weakness found by probing or reasoning.
+
+- A class carrying uniform frames shorter than about 300 bytes at steady 60%
+  load after one pause stops writing to HBM but stays in spill mode, with the
+  spill unit's clock enabled, because every SOF arrives before the previous
+  frame's charge has come back (spill `drain_steady_60` checks the rest). The
+  fix needs a change to the exit rule across `gtm_adm` and pool B.
+- A frame delivered with the HBM error flag whose record header lay in a bad
+  block has its length rounded up to 8 bytes (the deep path section states it).
+- Timing is not closed for the whole block: `gtm_spill` and `gtm_top` did not
+  finish synthesis. The unpacker's lane multiplexers and start encoders and
+  the tracker's per-class header multiplexers are expected to exceed 2.5 ns
+  and are not yet pipelined. Layout (`make pnr`) is not built.
+- Area: `gtm_regs` synthesizes to about 173,000 cells because its counter
+  register files are each under 4,096 bits and stay in flops, and each
+  `gtm_sched` to about 51,000 because of its 16-beat transmit FIFO in flops.
+  The synthesis configuration raises `SYNTH_MEMORY_MAX_BITS` to 8,384 so that
+  the flop FIFOs of the schedulers and the pool write queues are accepted.
+- Coverage (`make coverage`, 90% of lines and branches) is not built.
+- The per-class refill guarantee of pool B (review case S2) has no test of its
+  own. The per-class failed-write range of the spill unit is not in the Murphi
+  model, which checks a different fix.
+- The long runs (`make test-top-long`: the lossless target with a 100 km span,
+  the full-length refresh cases) were not run on this revision.
+- The `gtm_cell` unit bench and its model were written by the unit's
+  designer, not by an independent verifier.
+- The top-level checkers read a few internal nets of `gtm_top` (status,
+  events, spill clock enable) for per-cycle checks, and compare most counters
+  as sums over classes.
+- The RTL is hand-aligned and has not been passed through
+  `verible-verilog-format`; formatting it moves lines that the planted-fault
+  table names, so it waits for the next draw.
+- With one class refilling alone and the minimum refill target of 152 cells,
+  refill runs at about 77 Gb/s, so a class catches up slowly after a pause.
