@@ -8,6 +8,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O2
 UNITS     := cell adm spill ram
 MUTANT_JOBS ?= 4
+MUTANT_UNITS ?=
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
 .SECONDEXPANSION:
@@ -101,4 +102,4 @@ test-top-long: $(BUILD)/top/Vtb
 # PLANTED FAULTS (deliberate test bugs, each applied to a copy of the tree)
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))

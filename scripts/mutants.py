@@ -208,7 +208,7 @@ def run(args):
         failed += outcome not in ("killed", "line gone")
     if gone:
         print(f"{gone} rows whose line is gone leave the table")
-    print(f"{killed} passed, {failed} failed")
+    print(f"mutants: {killed} caught, {failed} not caught")
     return 0 if failed == 0 else 1
 
 
