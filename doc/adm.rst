@@ -131,8 +131,8 @@ where ``N`` is the number of cycles from ``t-3`` to ``t`` with ``o_pool_valid``
 high. Room in the staging is ``i_spill_room`` in cycle ``t-1``.
 
 Path (``adm_s2l`` only). The frame goes to the spill staging if the class's
-spill bit is set, or if it would be set by this SOF (see below). Otherwise it
-goes to pool B. ``adm_l2s`` always uses pool A.
+spill bit is set and this SOF does not hand the class over, or if the bit
+would be set by this SOF (see below). Otherwise it goes to pool B. ``adm_l2s`` always uses pool A.
 
 ``lossless`` and ``enable`` are used as they are in cycle ``t``.
 ``spill_cells`` and ``reserve_cells`` are used as they were in cycle ``t-1``.
@@ -186,20 +186,45 @@ Hold. While the bit is set every frame of the class goes to the staging.
 Clearing ``enable`` stops new classes from spilling but does not release a
 class that is already spilling.
 
-Clear. In cycle ``t`` the bit of class ``c`` is cleared when all of these hold:
+Epoch. ``adm_s2l`` keeps one epoch bit per class, shown on
+``o_spill_epoch``, and puts the class's epoch on every beat it forwards
+(``epoch`` of ``gtm_beat_t``). The epoch toggles only at a hand-over, and a
+frame carries the value after any toggle at its own SOF.
+
+Hand-over. At a SOF of class ``c`` in cycle ``t`` that is not dropped, the bit
+is cleared and the epoch toggled when all of these hold:
+
+- the spill bit of ``c`` is set;
+- ``i_spill_caught[c]`` in cycle ``t-1`` is set;
+- ``i_pool_epoch[c]`` in cycle ``t-1`` equals the epoch of ``c``, so the
+  previous hand-over of the class has joined;
+- the set rule above does not fire for this SOF.
+
+The frame goes to pool B with the new epoch, and so do the later frames of
+the class until the bit is set again. ``o_spill_mode`` and ``o_spill_epoch``
+change in cycle ``t+1``. The set rule may fire again at the next SOF of the
+class, so entry and exit can follow each other at any frame boundary. Frames
+of the class already steered to the staging are not affected. The spill unit
+and pool B keep them ahead of the new frames (see the deep path notes).
+
+Idle clear. In cycle ``t`` the bit of class ``c`` is also cleared, without a
+change of epoch, when all of these hold:
 
 - the outstanding charge of ``c`` is zero;
 - no spilled frame of ``c`` is between SOF and EOF, and none had its EOF on
   ``i_in`` in cycle ``t-1`` (errored frames included);
 - no SOF of ``c`` is on ``i_in`` in cycle ``t`` going to the staging.
 
-The test and the clearing are done in the stage that steers the SOF, so a SOF
-of ``c`` in cycle ``t`` sees the bit set and keeps it, and a SOF in cycle
-``t+1`` sees it clear. ``o_spill_mode`` falls in cycle ``t+1``, so it is high
-with every beat of the class on ``o_spill_valid``. A return in
-cycle ``r`` that brings the count to zero allows the clear from cycle ``r+2``
-at the earliest. A return larger than the outstanding charge is an error of
-the spill unit: the count stops at zero and ``a_ring_no_underflow`` fires.
+"Between SOF and EOF" includes the cycle of the EOF beat. The test and the
+clearing are done in the stage that steers the SOF, so a SOF of ``c`` in cycle
+``t`` sees the bit set and keeps it, and a SOF in cycle ``t+1`` sees it clear.
+``o_spill_mode`` falls in cycle ``t+1``, so it is high with every beat of the
+class on ``o_spill_valid``. A return in cycle ``r`` that brings the count to
+zero allows the clear from cycle ``r+2`` at the earliest. A return larger than
+the outstanding charge is an error of the spill unit: the count stops at zero
+and ``a_ring_no_underflow`` fires. With the charge zero no frame of the class
+is left in the spill unit, so this clear needs no hand-over. It releases a
+class whose traffic stopped while it was spilling.
 
 The staging must account for the beats in flight: up to 4 beats can reach it
 after ``i_spill_room`` was sampled high, so ``i_spill_room`` means room for a
@@ -219,6 +244,8 @@ Outputs
      - Beats of spilled frames for the staging (``adm_s2l``), same latency
    * - ``o_spill_mode``
      - Spill bits (``adm_s2l``, zero in ``adm_l2s``)
+   * - ``o_spill_epoch``
+     - Epoch bits (``adm_s2l``, zero in ``adm_l2s``)
    * - ``o_use``, ``o_total``
      - ``U[c]`` and ``U``, cells or bytes
    * - ``o_headroom``
@@ -231,11 +258,11 @@ Outputs
 Reset
 ~~~~~
 
-Reset clears the counts, the outstanding ring charges, the XOFF and spill bits
-and any frame in progress. A beat after reset that does not start with a SOF is
+Reset clears the counts, the outstanding ring charges, the XOFF, spill and
+epoch bits and any frame in progress. A beat after reset that does not start with a SOF is
 discarded. The reset must last at least 10 cycles, so that the sampled inputs,
 the headroom and the thresholds are valid when it ends. ``i_pool_avail``,
-``i_pool_class_cells`` and ``i_spill_room`` are sampled in reset too, so the
+``i_pool_class_cells``, ``i_pool_epoch``, ``i_spill_caught`` and ``i_spill_room`` are sampled in reset too, so the
 pool and the staging must drive their reset values while ``i_rst_n`` is low. A
 SOF in the first cycle after reset is then admitted by the rules above.
 
@@ -246,8 +273,9 @@ Invariants checked by assertions
 - A frame goes to one target only, at a fixed latency, and ``o_pool_valid``
   and ``o_spill_valid`` are never high together.
 - A lossy frame is admitted only while its threshold test is clear.
-- A spill bit rises only at a SOF of its class and falls only when the clear
-  conditions hold. A frame of a class whose bit is set never goes to the pool.
+- A spill bit rises only at a SOF of its class and falls only by a hand-over
+  or the idle clear. A frame of a class whose bit is set never goes to the
+  pool, and an epoch toggles only with a hand-over.
 - A class's bit is set on ``o_spill_mode`` in the cycle before its frame's SOF
   beat on ``o_spill_valid`` and in every cycle with a beat of the class there.
 

@@ -21,7 +21,9 @@ Unit interfaces
 
 Inside the block a frame moves as ``gtm_beat_t`` beats: ``sof``, ``eof``, the
 class ``cls`` on every beat, ``nbytes`` (bytes in the beat minus one, 63 except
-at ``eof``), ``err`` (valid at ``eof``) and 512 bits of data. A frame starts at
+at ``eof``), ``err`` (valid at ``eof``), ``epoch`` (the class's epoch at the
+frame's SOF in ``adm_s2l``, on every beat, zero in the local-to-span direction)
+and 512 bits of data. A frame starts at
 byte 0 of a beat, so a beat is exactly one cell.
 
 Receive to admission
@@ -40,16 +42,21 @@ Pool writer 0 (ingress)
   One beat a cycle at most, never stalls. A frame runs from SOF to EOF with no
   beat of another frame in between. At ``eof`` the frame is appended to
   its class list once its last cell has left the write queue. If ``err`` is set
-  the frame's cells are released and the class tail is unchanged.
+  the frame's cells are released and the class tail is unchanged. In pool B a
+  frame whose ``epoch`` differs from ``o_epoch`` of its class goes to the
+  class's side run instead of its list (see the cell pools below).
 
 Pool writer 1 (unpacker, pool B only)
   Valid/ready. A frame with ``err`` set is kept and later read with its flag,
   because it is an HBM-error frame that must be delivered flagged. When a
   writer-1 frame is appended, ``o_wr1_append`` pulses with its class and client
-  bytes. The pool holds a per-class lock from a writer's SOF to the frame's
-  append, and writer 1 waits while writer 0 holds the class. Writer 0 never
-  finds its class held by writer 1 (the spill exit rule guarantees it), and an
-  assertion checks that.
+  bytes. A writer holds the tail it writes from the frame's SOF beat to its
+  EOF beat. Writer 0 holds the main tail or the side tail of its class,
+  writer 1 only the main tail. The spill unit starts a frame of class ``c``
+  only when the frame's ``epoch`` equals ``o_epoch[c]``, and with that rule
+  and the admission rules writer 1 never finds its tail held and writer 0
+  never finds the main tail held by writer 1. Assertions check both, and
+  ``o_wr1_ready`` depends only on the write port, not on the class.
 
   Frames of different classes may interleave on writer 1 at any beat. The
   unpacker can leave a class-3 frame after any of its cells, write a whole or
@@ -66,8 +73,8 @@ Pool occupancy
   ``c`` reads), valid while ``o_class_ready[c]`` is high. Both are registered
   and, in the cycle after a dequeue of ``c`` is accepted, describe the class's
   following frame.
-  ``o_class_cells[c]``: cells held by the class in its list and in a frame
-  being written, excluding the pre-allocated empty tail. ``o_free_cells``:
+  ``o_class_cells[c]``: cells held by the class in its list, in its side run
+  and in a frame being written, excluding the two pre-allocated empty tails. ``o_free_cells``:
   free cells. ``o_avail_cells`` (signed): free cells less the ingress
   reservation (``MAX_FRAME_CELLS`` less the cells already written, while a
   writer-0 frame is open) less ``i_ext_resv``. It is registered and reflects
@@ -102,10 +109,32 @@ Spill unit and admission
   ``o_spill_mode`` at least one cycle before the first beat of the frame reaches
   the staging. ``o_ret`` returns the record charge of every frame appended to
   pool B (at its append) and of every frame dropped (``drop`` set, which also
-  credits the class's use). ``adm_s2l`` clears a class's spill bit only when
-  the charge it sent to the ring equals the charge returned and no frame of the
-  class is between SOF and EOF toward the staging, tested in the same stage as
-  the SOF steering decision.
+  credits the class's use). ``adm_s2l`` clears a class's spill bit by a
+  hand-over at a SOF once the spill unit shows the ring caught up, or without
+  a SOF once the charge it sent to the ring equals the charge returned.
+
+Hand-over signals
+  These carry the spill exit. Every one is a registered vector with one bit
+  per class (eight bits).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Signal
+       - From, to
+       - Meaning
+     * - ``o_spill_epoch``
+       - ``adm_s2l`` to the spill unit
+       - Admission's epoch, toggled in the cycle after a hand-over SOF
+     * - ``o_caught_up``
+       - spill unit to ``adm_s2l``
+       - Ring caught up, 1 in reset
+     * - ``o_epoch``
+       - pool B to ``adm_s2l`` and the spill unit
+       - Epoch of the class list, toggled by the join
+     * - ``o_pb_join``
+       - spill unit to pool B
+       - One-cycle join request, on the ungated clock
 
 Spill unit and pool B reservations
   ``o_pb_resv`` is the spill unit's reservation for outstanding refill reads,
@@ -146,8 +175,10 @@ Admission
   The steering stage decides each frame at SOF straight from the input, and
   every beat leaves two cycles later or is discarded. The pool-room test
   subtracts the beats sent in the last ``AVAIL_LAT`` + 2 cycles, because the
-  pool's count lags. The spill bits and the outstanding ring charge sit in the
-  steering stage, so the exit test and a SOF of the same class share one cycle.
+  pool's count lags. The spill bits, the epochs and the outstanding ring charge
+  sit in the steering stage, so both exit tests and a SOF of the same class
+  share one cycle. ``i_spill_caught`` and ``i_pool_epoch`` are registered at
+  the input, so the hand-over test uses them one cycle late.
   Counts apply three cycles after their event. The threshold evaluator has
   three stages (free space and the global tests, the alpha shift and the XON
   level, then the compare with hysteresis), and every class is evaluated from
@@ -155,8 +186,8 @@ Admission
   ``122,500 = 2^17 - 2^13 - 2^8 - 2^7 + 2^2``.
 
 Cell pools
-  Each bank has a 2,048 x 512 data RAM and a 2,048 x 20 link RAM sharing one
-  address. A beat's cell is its class tail at SOF and otherwise the cell
+  Each bank has a 2,048 x 512 data RAM and a 2,048 x 21 link RAM sharing one
+  address (next cell, byte count, ``eof``, ``err`` and ``hop``). A beat's cell is its class tail at SOF and otherwise the cell
   allocated with the previous beat. It takes its link cell from the opposite
   bank's ready queue, or from its own bank when that queue is empty, and is
   pushed into its bank's eight-entry write queue. A read owns a bank in every
@@ -173,6 +204,50 @@ Cell pools
   scheduler sees each head frame's length and a class can be read back to back.
   The reader's next address comes from the link RAM output through a 3:1
   multiplexer, which is the critical loop of the pool.
+
+Side runs and the join (pool B)
+  Each class keeps a second pre-allocated empty cell, its side tail, reset to
+  a constant cell like its main tail. A writer-0 frame whose ``epoch`` differs
+  from the class's list epoch starts at the side tail, and the side tail moves
+  at its EOF as the main tail does. Its EOF enters the append FIFO marked as
+  a side frame. When it leaves the FIFO it is counted in the class's side run
+  (a frame count, the first cell of the run, and the length and successor of
+  its first good frame) and the reader is not told. An errored side frame is
+  released and leaves the side tail where it was.
+
+  The join of class ``c`` is taken in the first cycle after ``i_pb_join[c]``
+  in which writer 0 writes no beat. Writer 1 is refused the write port in that
+  cycle. If the side run holds a frame, finished or open, the join:
+
+  - writes the link word of the main tail cell ``T`` alone (no data), with the
+    first cell of the side run as its next cell, ``eof`` clear and the new
+    ``hop`` bit set;
+  - writes the frame table entry of ``T`` with the length and successor of the
+    side run's first frame, or, while that frame is still open, marks its EOF
+    to write its entry at ``T``;
+  - makes the side tail the main tail, and takes the cell allocated in that
+    cycle as the new side tail;
+  - adds ``T`` to the class's cells;
+  - pushes a join entry into the append FIFO, behind every EOF written so far.
+
+  In every case the list epoch toggles. An empty side run needs nothing else.
+  When the join entry leaves the FIFO, the side run's frames are appended in
+  one step (the frame count and the reader's table count grow by the run's
+  length, and its first frame fills a free head or next slot as an ordinary
+  append would). Side frames that left the FIFO before the join entry are in
+  the run. A frame whose EOF entered after it was written on the merged tail
+  and is appended normally.
+
+  The reader reads a hop cell like any other and releases it. Because its
+  ``eof`` is clear, the next address is its link as inside a frame, so the
+  critical loop is unchanged. The output stage drops the hop cell's beat and
+  marks the next beat as SOF. Each join costs one read slot.
+
+  Pool B conservation counts free cells, cells in lists, side runs and frames
+  being written, the eight main tails, the eight side tails and cells being
+  read. Side-run cells count in ``o_class_cells``, so a class that fills its
+  share during a hand-over spills again by the normal entry rule, and
+  writer-0 side frames take the ingress reservation like any writer-0 frame.
 
 Schedulers
   The choice of class is registered every cycle and rechecked against the
@@ -191,8 +266,12 @@ Schedulers
 Spill unit
   Staging is a 256 x 1,024 single-port RAM holding two beats a word, with a
   descriptor FIFO, and an errored frame is discarded by rolling the write
-  pointer back. The packer handles each staged frame whole: drain-through,
-  hold, drop for want of a segment, or pack. Records are placed in 8-lane
+  pointer back. Each descriptor keeps its frame's epoch. The packer handles
+  each staged frame whole: drain-through, drop for want of a segment, or pack.
+  It records each class's epoch boundary (block number and lane of the first
+  record of a newer epoch), and the refill engine stops at it while the
+  class's hand-over has not joined. Per-class counts of staged frames by epoch
+  and the caught-up bits give the join request in one cycle. Records are placed in 8-lane
   groups at the class's lane offset and written row by row into a 32 x 512
   block store. The write engine reads a block back, puts the block header in
   lane 0, and issues the burst with one ``AWID``. The committed pointer moves on

@@ -11,10 +11,11 @@ run must end within five minutes.
   the tracker and the unpacker to pool B, with drain-through, flushes, the
   failed-write list and read errors. A message that a state does not expect is
   an error.
-- ``spill_pipe.m`` is the pipeline model. It follows the ``adm_s2l`` steering
-  stage cycle by cycle with the spill bits, the outstanding ring charges and
-  their add and subtract pipelines, the two-cycle forwarding to pool B and the
-  staging, and the per-class writer locks of pool B.
+- ``spill_pipe.m`` is the pipeline model. It follows one class cycle by cycle
+  through the ``adm_s2l`` steering stage with its spill bit, epoch and
+  outstanding ring charge, the two-cycle forwarding to pool B and the staging,
+  the spill unit's drain-through, unpacker and join request, and pool B with
+  both writers, the main and side tails, the append FIFO and the join.
 
 Both models check the same properties.
 
@@ -24,8 +25,9 @@ Both models check the same properties.
    * - Property
      - Check
    * - Ownership
-     - Writer 0 and writer 1 of pool B never hold one class at once, and writer
-       0 never finds its class held by writer 1.
+     - Writer 0 and writer 1 of pool B never hold one tail at once, writer 0
+       never finds its tail held by writer 1, and a join never falls inside a
+       writer-1 frame.
    * - Data
      - Every record the unpacker delivers is the one the packer placed there.
        Stale HBM contents are never read as a record.
@@ -33,11 +35,13 @@ Both models check the same properties.
      - No frame is appended twice. Frames are lost only where a write or read
        error touched them.
    * - Order
-     - Frames of a class are appended in arrival order across entry, refill,
-       drain-through and exit.
+     - Frames of a class become visible to the reader in arrival order across
+       entry, refill, drain-through, hand-over and re-entry.
    * - Spill mode
-     - A class with a ring frame not yet appended keeps its spill bit, and the
-       charge returned never passes the charge sent.
+     - In the message model, a class with a ring frame not yet appended keeps
+       its spill bit. In the pipeline model, writer 1 takes only frames of the
+       epoch of the class list, and at most one hand-over is in progress. In
+       both, the charge returned never passes the charge sent.
    * - Progress
      - From every state, all frames can be delivered and every class can leave
        spill mode (a rumur liveness property).
@@ -71,14 +75,36 @@ We had to decide these points.
 Pipeline model
 ~~~~~~~~~~~~~~
 
-The model has two classes and three frames of one or two beats. It follows the
-timing of the admission section exactly: the spill bit is read and written in
-the SOF stage, a spilled frame's charge is added in the cycle after its EOF, a
-return is subtracted two cycles after it arrives, and beats reach pool B or the
-staging two cycles after ``i_in``. The spill unit is abstract: at any cycle it
-may take the oldest staged frame of a class into writer 1 (drain-through or
-refill) and append it later, and ``o_ret`` follows one cycle after the append.
-Ring order inside the unit is the message model's job.
+The model has one class and four frames of one or two beats, of which one may
+end with the error flag. It follows the admission notes exactly: the spill bit
+and the epoch are read and written in the SOF stage, ``i_spill_caught`` and
+``i_pool_epoch`` are used one cycle late, a spilled frame's charge is added in
+the cycle after its EOF, a return is subtracted two cycles after it arrives,
+and beats reach pool B or the staging two cycles after ``i_in``. The caught-up
+bit is registered in the spill unit, so admission sees the ring two cycles
+late. ``o_pb_join`` and ``o_epoch`` are registered.
+
+In every cycle the model may start a frame, fire the entry rule at its SOF,
+end a frame with an error, pack the staged head frame, drain it through,
+unpack the ring's head frame, offer a writer-1 beat, take a join and append
+the head of the append FIFO. Writer 0 never waits. The ring is a queue of
+frames, because ring order inside the unit is the message model's job.
+
+We also tried a test that keeps writer 1 off a class while writer 0 holds
+its main tail. The model reaches the same 399,090 states with and without it
+and passes both ways, because staging holds a frame until its EOF. The design
+leaves the test out and keeps the assertion.
+
+These cases fall out of the search, and each is reached on the way to a pass:
+
+- a SOF of the class in the cycle of the hand-over, and in the cycle of the
+  join request;
+- the last older frame's EOF on writer 1 in the same cycle as the first
+  side-run EOF on writer 0, and its append in the same cycle as a side frame's;
+- a side-run frame open at the join, and an errored side-run frame;
+- the entry rule firing at the SOF right after a hand-over (re-entry before the
+  join), and a hand-over at the SOF right after an entry;
+- the idle clear after the class's traffic stops.
 
 Results
 ~~~~~~~
@@ -98,27 +124,22 @@ jobs running.
      - 1,174,713
      - 179 s
      - Progress violated (finding 2)
-   * - ``msg_fixed`` (fixes 2 and 3)
-     - 1,717,135
-     - 105 s
-     - Pass
+   * - ``msg_fixed`` (fixes 2 and 3, failed write kept in the list)
+     - MSGFIXED
+   * - ``msg_fixed_range`` (the failed write widens the class's bad range)
+     - MSGRANGE
    * - ``msg_fixed_release`` (also frees a list entry at the end of its write)
-     - 1,725,301
-     - 70 s
-     - Pass
-   * - ``pipe_spec`` (admission section as written)
-     - 20,509
-     - 2 s
-     - Pass
-   * - ``pipe_four_frames`` (four frames)
-     - 252,109
-     - 25 s
-     - Pass
+     - MSGREL
+   * - ``pipe_spec`` (hand-over as written in the admission and deep path
+       notes)
+     - PIPESPEC
 
 ``make model`` also runs witness configurations, each of which must fail with a
 named property, so that every property is shown to be able to fail: the
 drain-through rule of finding 1, the two halves of findings 2 and 3, the two
-admission guards of finding 4, an exit test that ignores an open frame, a
+idle-clear guards of finding 4, the join request of finding 5, the writer-1
+epoch gate, a hand-over that does not wait for the previous join, the lock
+held to the append of finding 6, an exit test that ignores an open frame, a
 writer 1 that ignores the writer 0 lock, and an unpacker without the
 failed-write list (which reads stale data as a record).
 
@@ -185,16 +206,55 @@ Findings
      EOF beat, which the admission section should say. This case belongs to the
      ``adm`` unit bench or the top-level tests.
 
+5. The join request must count a frame on the staging input.
+
+   - Case: a frame of the class enters spill mode at its SOF, and the next
+     frame of the class starts in the following cycle and hands the class over
+     (the ring is empty, so it is caught up). Two cycles later the first
+     frame's SOF beat is on the staging input while the spill unit already sees
+     the new epoch.
+   - Expected: the join waits for the first frame, which is of the older epoch.
+   - Seen when the request counts only stored frames: the join is requested at
+     once, the list epoch toggles, and the older frame is written on writer 1
+     after the side run has joined, behind a newer frame.
+   - Fix, in the deep path notes: the request counts a SOF beat on the staging
+     input in the same cycle. Witness ``pipe_join_stored_only``. Directed test
+     ``handover_after_entry``.
+
+6. A tail must be held only to the EOF beat, not to the append.
+
+   - Case: the last older frame's EOF beat is written on writer 1, the join
+     follows while that frame still waits in the append FIFO, and the next
+     writer-0 frame of the class starts on the merged main tail.
+   - Expected: writer 0 writes its frame, which is appended after the older
+     frame and the side run.
+   - Seen with the lock held from SOF to append: writer 0 finds the main tail
+     held by writer 1, and writer 0 cannot wait.
+   - Fix, in the design notes: a writer holds its tail from the SOF beat to
+     the EOF beat. The append FIFO keeps the order of EOF beats, so the later
+     frame is still appended after the earlier one. Witness
+     ``pipe_lock_to_append``. Directed test ``handover_join_before_append``.
+
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Segments, their free list and segment exhaustion, block sequence numbers
   and their wrap at 256, and the previous-lane map.
-- Refill limits, pool B reservations, the per-class guarantee, ``HOLD_CYCLES``
-  and the four-cycle issue spacing. They only delay events, and every delay is
+- Refill limits, pool B reservations, the per-class guarantee and the
+  four-cycle issue spacing. They only delay events, and every delay is
   already free in the message model.
 - Drop returns for segment drops, lossy classes and admission drops.
 - Reset and configuration changes.
 - More classes, frames or blocks. The message model with four frames ran past
-  five minutes and was cut back to three.
-- In the pipeline model, the order of frames inside the spill unit.
+  five minutes and was cut back to three. The pipeline model has one class, so
+  it does not show that other classes never wait for a class that is handing
+  over. That follows from the writer-1 gate and the drain-through rule, which
+  never hold a frame.
+- Widening the bad range by a second failed write. The message model allows
+  one write error, so ``msg_fixed_range`` sends that one to the range.
+- The hand-over in the message model, which still leaves spill mode by the
+  charge test. The epoch boundary in the ring, where refill reads stop until
+  the join, is therefore not model-checked.
+- In the pipeline model, the order of frames inside the spill unit, the cells
+  of pool B (the hop cell and the reader) and the write port's arbitration
+  beyond writer 0 first, the join second and writer 1 last.

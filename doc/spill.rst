@@ -36,10 +36,12 @@ frames are handled whole, in the order their ``eof`` arrived.
 
 For each staged frame the packer decides one of:
 
-- drain-through, when the class's ring is caught up (see below);
-- a wait in staging, when the class is about to catch up;
+- drain-through, when the class's ring is caught up and pool B can take the
+  frame (see leaving spill mode);
 - a drop, when the record needs a new segment and none is free;
 - otherwise a record appended to the class's partial block.
+
+A staged frame never waits for its class.
 
 A record is an 8-byte record header followed by the frame's bytes, padded with
 zero bytes to a multiple of 8. Records of one class are packed end to end
@@ -75,8 +77,9 @@ while ``i_rst_n`` is low, including the first cycle of a reset.
   for every burst in which lanes were skipped (see read errors).
 
 An append always goes first. A drop return waits in a queue for a cycle without
-an append. Once a class is caught up, the charges returned for it equal the
-charges sent to the unit for its good frames.
+an append. Once a class is caught up and none of its frames is in staging or
+on writer 1, the charges returned for it equal the charges sent to the unit
+for its good frames.
 
 HBM format
 ~~~~~~~~~~
@@ -173,8 +176,7 @@ out partly filled (a flush) in two cases:
 
 - the class has had no new record for ``flush_cycles`` cycles;
 - at once, when every committed lane of the class has been read, no write of
-  the class is in flight, and no frame of the class is waiting in staging
-  other than one held there for the ring to catch up.
+  the class is in flight, and no frame of the class is in staging.
 
 A flush writes the whole block as it stands, commits the records in it at its
 ``BRESP`` and leaves the block in the block store. New records of the class
@@ -188,8 +190,9 @@ Refill
 
 A round robin over the classes with committed data that has not been read
 issues one read at a time, at most one every four cycles. A read covers the
-lanes of one block from the class's read position to the committed pointer or
-the block's end. A class is eligible only while all of these hold:
+lanes of one block from the class's read position to the committed pointer,
+the class's epoch boundary while its hand-over has not joined, or the block's
+end. A class is eligible only while all of these hold:
 
 - a tag is free (at most 64 reads are outstanding);
 - ``cells + resv < max(REFILL_CELLS[c], 152)``, where ``cells`` is
@@ -234,50 +237,106 @@ only when it landed without error and with a good header. It keeps a parse
 state and a partly filled cell per class, so it switches class at every burst.
 A tag is free again when its burst has been unpacked.
 
-Drain-through and leaving spill mode
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Leaving spill mode
+~~~~~~~~~~~~~~~~~~
 
-A class's ring is caught up when its read position equals the end of its last
-packed record, no read of the class is outstanding, no write of the class is
-pending, its partial block has no unwritten record and the unpacker holds no
-part of a frame of the class. A staged frame of a caught-up class goes straight
-from staging to writer 1 (drain-through) when
-``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
-``i_pb_avail ≥ ceil(len/64) + 4``. It reserves its cells while it is written,
-and its charge is returned at its append like any refilled frame.
+A class leaves spill mode by a hand-over, which needs no gap in its traffic.
+Once its ring is caught up, ``adm_s2l`` clears the spill bit at the class's
+next SOF and sends that frame and every later one to pool B writer 0. Frames
+of the class still in the spill unit at that moment are drained through writer
+1 as before, while writer 0 builds a side run of the class in pool B that the
+reader cannot see. When the last of the older frames has been written, the
+side run joins the end of the class list in one step.
 
-A staged frame that cannot drain through waits at the head of staging, instead
-of being packed, while all of these hold:
+Caught up
+  A class's ring is caught up when its read position equals the end of its
+  last packed record, no read of the class is outstanding, no write of the
+  class is pending, its partial block has no unwritten record and the unpacker
+  holds no part of a frame of the class. Frames of the class in staging do not
+  count. ``o_caught_up[c]`` is this condition, registered, and is 1 in reset.
 
-- its class is about to catch up, or a frame of the class has waited or
-  drained through since the class's last packed or dropped frame;
-- staging has at least 160 words free;
-- the frame has waited fewer than ``HOLD_CYCLES`` = 1,024 cycles.
+Epochs
+  Every class has an epoch bit in three places. ``adm_s2l`` toggles its copy
+  (``o_spill_epoch[c]``) at every hand-over, and every frame it steers carries
+  the value after that toggle in ``epoch`` on each beat. Pool B keeps the epoch
+  of the class list (``o_pb_epoch[c]``), and the spill unit keeps the epoch of
+  the frames it may still hand to writer 1. Frames of the older epoch are the
+  ones steered to the spill unit before the hand-over. At most two epochs of a
+  class are live at once, because a hand-over starts only when pool B's epoch
+  equals admission's.
 
-Otherwise the frame is packed and the class goes back to its ring. Frames of
-other classes behind a waiting frame wait too. A class is about to catch up when
-it is not caught up, at most one block lies between its read position and its
-committed pointer, and its pool B cells plus 8 are below
-``max(REFILL_CELLS[c], 152)``.
+Hand-over bound
+  If ``o_caught_up[c]`` first shows the ring caught up in cycle ``k``, the
+  spill bit is cleared by the first SOF of the class in cycle ``k+1`` or later
+  (2 cycles after the caught-up condition itself holds), unless the entry rule
+  fires at that SOF or the previous hand-over of the class has not joined.
+  ``o_spill_mode`` falls one cycle after that SOF.
 
-The wait covers two cases. A class about to catch up has its partial block
-flushed at once, its records are read back, and the frame then drains through.
-The class keeps waiting when later commits of blocks that were packed before
-the wait open a gap of more than one block to its read position again, because
-a write response can lag its write by 500 ns (200 cycles) and the blocks
-packed in that time commit during the wait.
+Staged frames of the class
+  Frames of the older epoch that are still in staging drain through writer 1
+  whenever the class is caught up and pool B has room by the rule below. Otherwise they are packed into
+  the ring, which only delays the join. A staged frame never waits, so frames
+  of other classes never wait behind it. A frame drains through when all of
+  these hold:
 
-A class that has just caught up, but whose pool B share or pool B itself is
-short of the frame's cells, keeps the frame in staging while pool B egress makes
-room. Without this case the refilled frames and the frames held during
-the catch-up fill the class's share, and the next frame sends the class back to
-its ring, so a class under steady load never stays caught up. A class that
-enters spill mode is caught up with its share full, and its first frame is
-packed at once because no frame of the class has waited or drained through.
+  - ``o_caught_up`` of its class is set;
+  - its epoch equals ``i_pb_epoch`` of its class;
+  - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
+    ``i_pb_avail ≥ ceil(len/64) + 4``.
 
-``adm_s2l`` clears the spill bit at the first SOF of the class that finds the
-charges equal, which needs a gap before that SOF longer than the drain-through
-latency of the frame before it.
+  It reserves its cells while it is written, and its charge is returned at its
+  append like any refilled frame.
+
+Join request
+  The spill unit raises ``o_pb_join[c]`` for one cycle when its own epoch of
+  the class differs from ``i_adm_epoch[c]`` and it holds no frame of its own
+  epoch: none in staging (counting a SOF beat on ``i_in`` in the same cycle),
+  none in the ring up to the epoch boundary, none in a read or in the
+  unpacker, and none open on writer 1. It then takes admission's epoch as its
+  own. The request is registered on the ungated clock. The last older frame
+  must have had its EOF beat taken by writer 1, but it need not have been
+  appended, because pool B appends in the order of EOF beats and the join
+  follows them.
+
+Writer 1 gate
+  The drain-through path and the unpacker start a frame on writer 1 only when
+  its epoch equals ``i_pb_epoch`` of its class, so a frame of a newer epoch
+  reaches pool B only after the join. Writer 1 never finds its class's main
+  tail held by writer 0 either. A writer-0 frame of the class on the main tail
+  came through admission before any frame that can follow it on writer 1, and
+  staging holds that frame until its EOF, so the writer-0 frame has ended in
+  pool B first. ``i_pb_ready`` is therefore low only for the write port.
+
+Re-entry during the hand-over
+  A class that meets the entry rule again before its side run has joined
+  spills again, and its new frames carry the newer epoch. Their charge keeps
+  the outstanding ring charge above zero, so the join cannot be conditioned on
+  that charge. It is conditioned on the older epoch instead. A staged frame of
+  the newer epoch fails the epoch test and is packed. The packer records the
+  ring position of the first record whose epoch differs from the class's
+  previous record (the epoch boundary). While ``i_pb_epoch`` differs from the
+  epoch of the records after the boundary, refill reads of the class stop at
+  the boundary, exactly as they stop at the committed pointer, so the unpacker
+  never holds a record of the newer epoch before the join. After the join the
+  next read starts at the boundary, and a block read up to it is read again
+  from there. A skip run also ends at the boundary, which is always a record
+  boundary.
+
+Join in pool B
+  Pool B takes the join in the first cycle after the request with no writer-0
+  beat, and takes the write port from writer 1 in that cycle. It is described
+  under the cell pools in the design notes. The join never searches a RAM and
+  needs one link write and one frame table write.
+
+Power after the hand-over
+  The clock-gate enable stays high while the spill unit's epoch of any class
+  differs from admission's. Once the join has been requested, with no spill bit
+  set and nothing live, the enable falls.
+
+``adm_s2l`` also clears the spill bit without a SOF, and without a hand-over,
+in any cycle in which the outstanding ring charge of the class is zero and no
+spilled frame of the class is open or just ended (see the admission notes).
+This covers a class whose traffic stops while it spills.
 
 Errors
 ~~~~~~
@@ -364,12 +423,13 @@ Failed writes
 Power
 ~~~~~
 
-Everything except the clock-gate enable, ``o_ret`` and ``o_evt`` runs on a
+Everything except the clock-gate enable, ``o_ret``, ``o_pb_join`` and ``o_evt`` runs on a
 clock from ``gtm_clk_gate``. The enable (``o_clk_en``) is high while any of
 these holds:
 
 - ``i_rst_n`` is low;
 - any bit of ``i_spill_mode`` is set, or ``i_in_valid`` is high;
+- the unit's epoch of any class differs from ``i_adm_epoch``;
 - staging holds a beat, the packer holds a frame, an unwritten record or a
   pending write, a segment request or release is pending, a write awaits its
   response, a read is outstanding or reserved, the unpacker holds part of a
@@ -413,8 +473,10 @@ Latencies and counts
      - 8 cells
    * - Per-class guarantee
      - 152 cells
-   * - ``HOLD_CYCLES``
-     - 1,024
+   * - Spill bit cleared after the ring is caught up
+     - at the first SOF of the class 2 or more cycles later
+   * - ``o_pb_join`` after the last older frame's EOF beat on writer 1
+     - 1 cycle
 
 Room
   ``o_room`` means room for one maximum frame plus 4 beats, the most that can

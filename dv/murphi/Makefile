@@ -6,14 +6,15 @@ MSG  := spill_msg.m
 PIPE := spill_pipe.m
 
 # Configuration edits
-STALL_FIX := 's/^  FWL_STALL: 1;/  FWL_STALL: 0;/'
+STALL_FIX := 's/^  FWL_FULL: 0;/  FWL_FULL: 1;/'
 SKIP_FIX  := 's/^  SKIP_END: 0;/  SKIP_END: 1;/'
 FIXED     := $(STALL_FIX) $(SKIP_FIX)
 
 SPEC_RUNS    := pipe_spec
-FIXED_RUNS   := msg_fixed msg_fixed_release pipe_four_frames
+FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release pipe_four_frames
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
-                pipe_open_at_eof pipe_no_eof_guard \
+                pipe_open_at_eof pipe_no_eof_guard pipe_join_stored_only pipe_no_epoch_gate \
+                pipe_exit_before_join pipe_lock_to_append \
                 msg_exit_ignores_open msg_writer1_ignores_lock msg_no_failed_list
 
 .PHONY: all spec fixed witness $(SPEC_RUNS) $(FIXED_RUNS) $(WITNESS_RUNS)
@@ -34,10 +35,15 @@ pipe_spec:
 # WITH THE FIXES THE DESIGN TAKES
 msg_fixed:
 	$(RUN) $(MSG) $@ $(BUILD) pass $(FIXED)
+msg_fixed_range:
+	$(RUN) $(MSG) $@ $(BUILD) pass $(FIXED) 's/^  FWL_CAP: 1;/  FWL_CAP: 0;/'
 msg_fixed_release:
 	$(RUN) $(MSG) $@ $(BUILD) pass $(FIXED) 's/^  FWL_RELEASE: 0;/  FWL_RELEASE: 1;/'
+# Four frames fit only without idle cycles inside a frame, which a join with a
+# side-run frame open needs, so that cover goes too.
 pipe_four_frames:
-	$(RUN) $(PIPE) $@ $(BUILD) pass 's/^  NF: 3;/  NF: 4;/' 's/^  MAXC: 6;/  MAXC: 8;/'
+	$(RUN) $(PIPE) $@ $(BUILD) pass 's/^  NF: 3;/  NF: 4;/' 's/^  MAXC: 6;/  MAXC: 8;/' \
+	  's/^  GAPS: 1;/  GAPS: 0;/' '/cover "join with a side-run frame open"/d'
 
 # COUNTEREXAMPLES EACH PROPERTY MUST FIND
 msg_drain_committed:
@@ -47,9 +53,17 @@ msg_skip_to_next_block:
 msg_bready_stall:
 	$(RUN) $(MSG) $@ $(BUILD) "liveness property" $(SKIP_FIX)
 pipe_open_at_eof:
-	$(RUN) $(PIPE) $@ $(BUILD) "stays in spill mode" 's/^  OPEN_EOF: 1;/  OPEN_EOF: 0;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "writer 0 finds its class tail held by writer 1" 's/^  OPEN_EOF: 1;/  OPEN_EOF: 0;/'
 pipe_no_eof_guard:
-	$(RUN) $(PIPE) $@ $(BUILD) "stays in spill mode" 's/^  EOF_GUARD: 1;/  EOF_GUARD: 0;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "class order broken" 's/^  EOF_GUARD: 1;/  EOF_GUARD: 0;/'
+pipe_join_stored_only:
+	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  JOIN_INPUT: 1;/  JOIN_INPUT: 0;/'
+pipe_no_epoch_gate:
+	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  GATE_EPOCH: 1;/  GATE_EPOCH: 0;/'
+pipe_exit_before_join:
+	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
+pipe_lock_to_append:
+	$(RUN) $(PIPE) $@ $(BUILD) "writer 0 finds its class tail held by writer 1" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
 msg_exit_ignores_open:
 	$(RUN) $(MSG) $@ $(BUILD) "stays in spill mode" $(FIXED) 's/spill\[c\] & sent\[c\] = ret\[c\] & !ring_open\[c\]/spill[c] \& sent[c] = ret[c]/'
 msg_writer1_ignores_lock:

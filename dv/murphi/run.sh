@@ -47,7 +47,11 @@ if [ "$expect" = "pass" ]; then
     echo "PASS $name: $states in $seconds s"
     exit 0
   fi
-  found=$(grep -m 1 -E 'violated|failed|error' "$build/$name.log" | sed 's/^[[:space:]]*//')
+  found=$(grep -m 1 -E 'violated|failed|error:|error trace|not hit' "$build/$name.log" | sed 's/^[[:space:]]*//')
+  missed=$(grep -E 'cover ".*" not hit' "$build/$name.log" | sed 's/^[[:space:]]*//' | tr '\n' ' ')
+  if [ -n "$missed" ]; then
+    found="$missed"
+  fi
   echo "FAIL $name: $found ($states in $seconds s, trace in $build/$name.log)"
   exit 1
 fi

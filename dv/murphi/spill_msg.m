@@ -8,8 +8,9 @@ const
   NT: 2;              -- read tags
   WQ: 3;              -- write bursts between AW and the consumed BRESP
   FWL: 1;             -- failed-write list entries
+  FWL_CAP: 1;         -- entries a failed write may take (0 sends every failed write to the range)
   DRAIN_RULE: 1;      -- 0: caught up when no committed data is unread, 1: when nothing packed is unread
-  FWL_STALL: 1;       -- BREADY low 1: while the list is full, 0: only for a failed response finding it full
+  FWL_FULL: 0;        -- a failed write finding the list full 0: holds BREADY low, 1: widens the class's bad range
   FWL_RELEASE: 0;     -- list entry leaves at 0: the block's last unit, 1: the end of the failed write
   SKIP_END: 0;        -- skip run ends at 0: the next good block's first record, 1: also a committed end
   WRITE_ERRORS: 1;    -- write bursts that may fail in a run
@@ -108,6 +109,10 @@ var
   werr: 0..WRITE_ERRORS;
   fwl: array [0..FWL-1] of fw_r;
   fwn: 0..FWL;
+  rng_v: array [cls_t] of boolean;         -- bad block range of the class
+  rng_lo: array [cls_t] of blk_t;
+  rng_hi: array [cls_t] of blk_t;
+  rng_upto: array [cls_t] of pos_t;        -- lanes committed by the write of its upper block
 
   -- REFILL
   rd: array [cls_t] of pos_t;
@@ -201,6 +206,9 @@ end;
 
 function in_fwl(c: cls_t; b: blk_t): boolean;
 begin
+  if rng_v[c] then
+    if b >= rng_lo[c] & b <= rng_hi[c] then return true; endif;
+  endif;
   for i: 0..FWL-1 do
     if i < fwn then
       if fwl[i].cls = c & fwl[i].blk = b then return true; endif;
@@ -241,6 +249,7 @@ begin
     sent[c] := 0;
     ret[c] := 0;
     ring_open[c] := false;
+    rng_v[c] := false;
     last_app[c] := 0;
     wpos[c] := 0;
     queued[c] := 0;
@@ -268,6 +277,9 @@ begin
   werr := 0;
   undefine fwl;
   fwn := 0;
+  undefine rng_lo;
+  undefine rng_hi;
+  undefine rng_upto;
   undefine tag;
   undefine ord;
   undefine unp;
@@ -462,7 +474,7 @@ ruleset ok: boolean do
 endruleset;
 
 rule "BRESP consumed"
-  wqn > 0 & wq[0].st != WR_ISSUED & (fwn < FWL | (FWL_STALL = 0 & wq[0].st = WR_OK))
+  wqn > 0 & wq[0].st != WR_ISSUED & (fwn < FWL_CAP | FWL_FULL = 1)
 ==>
 var c: cls_t;
 var b: blk_t;
@@ -471,10 +483,20 @@ begin
   b := wq[0].blk;
   commit[c] := max(commit[c], boundary(c, wq[0].upto));
   if wq[0].st = WR_FAIL then
-    fwl[fwn].cls := c;
-    fwl[fwn].blk := b;
-    fwl[fwn].upto := wq[0].upto;
-    fwn := fwn + 1;
+    if fwn < FWL_CAP then
+      fwl[fwn].cls := c;
+      fwl[fwn].blk := b;
+      fwl[fwn].upto := wq[0].upto;
+      fwn := fwn + 1;
+    else
+      -- list full: widen the class's range up to this block
+      if !rng_v[c] then
+        rng_v[c] := true;
+        rng_lo[c] := b;
+      endif;
+      rng_hi[c] := b;
+      rng_upto[c] := wq[0].upto;
+    endif;
   endif;
   for i: 0..WQ-2 do
     if i + 1 < wqn then wq[i] := wq[i+1]; endif;
@@ -564,6 +586,14 @@ begin
       endif;
     endif;
   endfor;
+  if rng_v[c] then
+    if b > rng_hi[c] | (b = rng_hi[c] & tag[t].upto >= rng_upto[c]) then
+      rng_v[c] := false;
+      undefine rng_lo[c];
+      undefine rng_hi[c];
+      undefine rng_upto[c];
+    endif;
+  endif;
   for i: 0..NT-2 do
     if i + 1 < ordn[c] then ord[c][i] := ord[c][i+1]; endif;
   endfor;

@@ -1,40 +1,61 @@
--- adm_s2l steering stage, its count pipeline and the pool B writer locks, cycle by cycle.
+-- adm_s2l steering stage, pool B writers and the spill exit by hand-over, cycle by cycle, for one class.
 
 const
-  NC: 2;              -- classes
   NF: 3;              -- frames in a run
-  MAXC: 6;            -- charge units one class can send in a run
+  MAXC: 6;            -- charge units the class can send in a run
+  NE: NF+2;           -- append FIFO entries
+  ERRORS: 1;          -- frames that may end with the error flag in a run
+  GAPS: 1;            -- idle cycles inside a frame on i_in in a run
   OPEN_EOF: 1;        -- 1: a frame whose EOF beat is on i_in still counts as open, 0: it does not
-  EOF_GUARD: 1;       -- 1: the clear waits a cycle after a spilled EOF, 0: it does not
+  EOF_GUARD: 1;       -- 1: the idle clear waits a cycle after a spilled EOF, 0: it does not
+  JOIN_INPUT: 1;      -- 1: the join request counts a frame on the staging input, 0: only stored frames
+  GATE_EPOCH: 1;      -- 1: writer 1 takes a frame only of the pool's main epoch, 0: any frame
+  EXIT_JOINED: 1;     -- 1: a hand-over starts only once the previous one has joined
+  LOCK_APPEND: 0;     -- a tail is held from SOF to 0: the EOF beat, 1: the append
 
 type
-  cls_t: 0..NC-1;
   fid_t: 1..NF;
   fcnt_t: 0..NF;
   chg_t: 0..MAXC;
   size_t: 1..2;
+  beat_t: 0..2;
+  ep_t: 0..1;
   path_t: enum { POOL, RING };
-  w1act_t: 0..2*NC;   -- 0 idle, 1..NC writer 1 takes a frame of class a-1, then append of class a-NC-1
+  tail_t: enum { MAIN, SIDE };
+  pst_t: enum { P_OPEN, P_PEND, P_DONE };
+  ekind_t: enum { E_FRAME, E_SCRAP, E_JOIN };
+
+  entry_r: record
+    kind: ekind_t;
+    fid: fid_t;
+    tail: tail_t;                          -- where the frame was linked when its EOF was written
+  end;
 
 var
   -- FRAMES
-  fcls: array [fid_t] of cls_t;
   fsize: array [fid_t] of size_t;
   fpath: array [fid_t] of path_t;
-  fdone: array [fid_t] of boolean;
+  fep: array [fid_t] of ep_t;
+  ferr: array [fid_t] of boolean;
+  ftail: array [fid_t] of tail_t;          -- writer-0 frames only
+  fpst: array [fid_t] of pst_t;            -- writer-0 frames only
+  fvis: array [fid_t] of boolean;          -- visible to the reader, or scrapped
   next_fid: 1..NF+1;
   cur: fid_t;                              -- two-beat frame whose EOF beat comes next
+  nerr: 0..ERRORS;
+  ngap: 0..GAPS;
 
   -- ADM_S2L STEERING STAGE AND TABLES
-  spill: array [cls_t] of boolean;
-  count: array [cls_t] of chg_t;           -- outstanding ring charge
-  open: array [cls_t] of boolean;          -- spilled frame between SOF and EOF
-  add_v: boolean;                          -- spilled EOF of the last cycle, added now
-  add_c: cls_t;
+  spill: boolean;
+  ep: ep_t;                                -- epoch, toggled at every hand-over
+  count: chg_t;                            -- outstanding ring charge
+  open: boolean;                           -- spilled frame between SOF and EOF
+  add_v: boolean;
   add_n: chg_t;
-  sub_v: boolean;                          -- return of the last cycle, subtracted now
-  sub_c: cls_t;
+  sub_v: boolean;
   sub_n: chg_t;
+  adm_caught: boolean;                     -- caught-up bit as sampled by admission
+  adm_pbep: ep_t;                          -- main epoch of pool B as sampled by admission
 
   -- TWO-CYCLE FORWARDING TO POOL B AND STAGING
   d1_fid: fid_t;
@@ -45,168 +66,397 @@ var
   d2_eof: boolean;
 
   -- POOL B
-  w0open: fid_t;                           -- writer 0 frame between SOF and EOF
-  w0q: array [0..NF-1] of fid_t;           -- writer 0 frames waiting for append
-  w0n: fcnt_t;
-  w1fid: array [cls_t] of fid_t;           -- writer 1 holds the class
-  last_app: array [cls_t] of fcnt_t;
+  mep: ep_t;                               -- epoch of the class list
+  jpend: boolean;                          -- join requested, not yet done
+  pend: array [0..NE-1] of entry_r;        -- append FIFO
+  pendn: 0..NE;
+  side: array [0..NF-1] of fid_t;          -- side run, appended but not visible
+  siden: fcnt_t;
+  w1fid: fid_t;                            -- writer-1 frame between SOF and EOF
+  w1beats: beat_t;                         -- its beats written
+  w1ring: boolean;                         -- it came from the ring, not from staging
+  w1lock: fcnt_t;                          -- writer-1 frames from SOF to append
+  last_vis: fcnt_t;
+  pbep_seen: ep_t;                         -- o_pb_epoch as the spill unit sees it
 
-  -- SPILL UNIT (ring order is checked by the message model)
-  sq: array [cls_t] of array [0..NF-1] of fid_t;
-  sqn: array [cls_t] of fcnt_t;
-  ret_v: boolean;                          -- o_ret, one cycle after the append
-  ret_c: cls_t;
+  -- SPILL UNIT (ring order inside the unit is the message model's job)
+  stq: array [0..NF-1] of fid_t;
+  steof: array [0..NF-1] of boolean;
+  stn: fcnt_t;
+  ring: array [0..NF-1] of fid_t;
+  ringn: fcnt_t;
+  w1ep: ep_t;                              -- epoch the unit hands to writer 1
+  caught_r: boolean;
+  ret_v: boolean;
   ret_n: chg_t;
 
-function w0_holds(c: cls_t): boolean;
+-- HELPERS
+
+function w0_main_held(): boolean;
 begin
-  if !isundefined(w0open) then
-    if fcls[w0open] = c then return true; endif;
-  endif;
-  for i: 0..NF-1 do
-    if i < w0n then
-      if fcls[w0q[i]] = c then return true; endif;
+  for f: fid_t do
+    if f < next_fid then
+      if fpath[f] = POOL & !isundefined(fpst[f]) then
+        if (fpst[f] = P_OPEN | (LOCK_APPEND = 1 & fpst[f] = P_PEND)) & ftail[f] = MAIN then
+          return true;
+        endif;
+      endif;
     endif;
   endfor;
   return false;
 end;
 
-procedure append(c: cls_t; f: fid_t);
+function caught(): boolean;
 begin
-  if fdone[f] then error "frame delivered twice"; endif;
-  if last_app[c] >= f then error "class order broken"; endif;
-  fdone[f] := true;
-  last_app[c] := f;
+  if ringn != 0 then return false; endif;
+  if !isundefined(w1fid) then
+    if w1ring then return false; endif;
+  endif;
+  return true;
+end;
+
+function w1go_open(): boolean;
+begin
+  return w1beats > 0;
+end;
+
+-- a frame of epoch e still in the spill unit, on its way in, or open on writer 1
+function unit_holds(e: ep_t; with_input: boolean): boolean;
+begin
+  for i: 0..NF-1 do
+    if i < stn then
+      if fep[stq[i]] = e then return true; endif;
+    endif;
+    if i < ringn then
+      if fep[ring[i]] = e then return true; endif;
+    endif;
+  endfor;
+  if !isundefined(w1fid) then
+    if fep[w1fid] = e then return true; endif;
+  endif;
+  if with_input & !isundefined(d2_fid) then
+    if d2_sof & fpath[d2_fid] = RING & fep[d2_fid] = e then return true; endif;
+  endif;
+  return false;
+end;
+
+function ring_in_flight(): boolean;
+begin
+  if !isundefined(d1_fid) then
+    if fpath[d1_fid] = RING then return true; endif;
+  endif;
+  if !isundefined(d2_fid) then
+    if fpath[d2_fid] = RING then return true; endif;
+  endif;
+  return false;
+end;
+
+procedure make_visible(f: fid_t);
+begin
+  if fvis[f] then error "frame delivered twice"; endif;
+  if last_vis >= f then error "class order broken"; endif;
+  fvis[f] := true;
+  last_vis := f;
+end;
+
+procedure push(k: ekind_t; f: fid_t; t: tail_t);
+begin
+  assert pendn < NE "append FIFO overflow";
+  pend[pendn].kind := k;
+  if k != E_JOIN then
+    pend[pendn].fid := f;
+    pend[pendn].tail := t;
+  endif;
+  pendn := pendn + 1;
+end;
+
+procedure pop_staging();
+begin
+  for i: 0..NF-2 do
+    if i + 1 < stn then
+      stq[i] := stq[i+1];
+      steof[i] := steof[i+1];
+    endif;
+  endfor;
+  stn := stn - 1;
+  undefine stq[stn];
+  undefine steof[stn];
 end;
 
 startstate
 begin
-  undefine fcls;
   undefine fsize;
   undefine fpath;
-  undefine fdone;
+  undefine fep;
+  undefine ferr;
+  undefine ftail;
+  undefine fpst;
+  undefine fvis;
   next_fid := 1;
   undefine cur;
-  for c: cls_t do
-    spill[c] := false;
-    count[c] := 0;
-    open[c] := false;
-    last_app[c] := 0;
-    sqn[c] := 0;
-  endfor;
+  nerr := 0;
+  ngap := 0;
+  spill := false;
+  ep := 0;
+  count := 0;
+  open := false;
   add_v := false;
-  undefine add_c;
   undefine add_n;
   sub_v := false;
-  undefine sub_c;
   undefine sub_n;
+  adm_caught := true;
+  adm_pbep := 0;
   undefine d1_fid;
   undefine d1_sof;
   undefine d1_eof;
   undefine d2_fid;
   undefine d2_sof;
   undefine d2_eof;
-  undefine w0open;
-  undefine w0q;
-  w0n := 0;
+  mep := 0;
+  jpend := false;
+  undefine pend;
+  pendn := 0;
+  undefine side;
+  siden := 0;
   undefine w1fid;
-  undefine sq;
+  undefine w1beats;
+  undefine w1ring;
+  w1lock := 0;
+  last_vis := 0;
+  pbep_seen := 0;
+  undefine stq;
+  undefine steof;
+  stn := 0;
+  undefine ring;
+  ringn := 0;
+  w1ep := 0;
+  caught_r := true;
   ret_v := false;
-  undefine ret_c;
   undefine ret_n;
 end;
 
-ruleset bc: 0..NC; s: size_t; enter: boolean; w0app: boolean; w1a: w1act_t do
+-- act: 0 nothing, 1 pack the staged head, 2 drain it through, 3 unpack the ring head
+ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: boolean;
+        popgo: boolean; jgo: boolean; gap: boolean do
   rule "cycle"
     -- canonical choices only
-    (bc = NC -> (s = 1 & !enter)) &
-    (bc < NC -> (isundefined(cur) & next_fid <= NF)) &
-    (enter -> bc < NC) &
-    (w0app -> w0n > 0) &
-    (w1a >= 1 & w1a <= NC -> (sqn[w1a-1] > 0 & isundefined(w1fid[w1a-1]))) &
-    (w1a > NC -> !isundefined(w1fid[w1a-NC-1]))
+    (!sof -> (s = 1 & !enter)) &
+    (sof -> (isundefined(cur) & next_fid <= NF)) &
+    (gap -> (!isundefined(cur) & !sof & !e & ngap < GAPS)) &
+    (e -> (nerr < ERRORS & ((sof & s = 1) | !isundefined(cur)))) &
+    (act = 1 -> (stn > 0 & steof[0])) &
+    (act = 2 -> (stn > 0 & steof[0] & isundefined(w1fid))) &
+    (act = 3 -> (ringn > 0 & isundefined(w1fid))) &
+    (w1go -> !isundefined(w1fid)) &
+    (popgo -> pendn > 0) &
+    (jgo -> jpend)
   ==>
-  var c: cls_t;
   var f: fid_t;
+  var w0beat: boolean;
+  var joined: boolean;
   var in_v: boolean;
   var in_fid: fid_t;
   var in_sof: boolean;
   var in_eof: boolean;
-  var nspill: array [cls_t] of boolean;
-  var ncount: array [cls_t] of chg_t;
-  var nopen: array [cls_t] of boolean;
+  var nspill: boolean;
+  var nep: ep_t;
+  var ncount: chg_t;
+  var nopen: boolean;
   var blocked: boolean;
+  var exit: boolean;
+  var ncaught: boolean;
+  var req: boolean;
+  var nret_v: boolean;
+  var nret_n: chg_t;
+  var side_eof: boolean;
+  var older_app: boolean;
+  var side_open: boolean;
   begin
-    -- POOL B AND STAGING SEE THE BEAT STEERED TWO CYCLES AGO
+    -- SPILL UNIT: JOIN REQUEST (registered, pool B sees it next cycle)
+    req := w1ep != ep & !unit_holds(w1ep, JOIN_INPUT = 1);
+
+    -- POOL B WRITER 0 AND STAGING INPUT (beats steered two cycles ago)
+    w0beat := false;
+    side_eof := false;
+    older_app := false;
     if !isundefined(d2_fid) then
       f := d2_fid;
-      c := fcls[f];
       if fpath[f] = POOL then
+        w0beat := true;
         if d2_sof then
-          if !isundefined(w1fid[c]) then error "writer 0 finds its class held by writer 1"; endif;
-          w0open := f;
+          if fep[f] != mep then ftail[f] := SIDE; else ftail[f] := MAIN; endif;
+          if ftail[f] = MAIN & ((!isundefined(w1fid) & w1go_open()) | (LOCK_APPEND = 1 & w1lock > 0)) then
+            error "writer 0 finds its class tail held by writer 1";
+          endif;
+          fpst[f] := P_OPEN;
         endif;
         if d2_eof then
-          w0q[w0n] := f;
-          w0n := w0n + 1;
-          undefine w0open;
+          side_eof := ftail[f] = SIDE;
+          if ferr[f] then push(E_SCRAP, f, ftail[f]); else push(E_FRAME, f, ftail[f]); endif;
+          fpst[f] := P_PEND;
         endif;
       else
+        if d2_sof then
+          stq[stn] := f;
+          steof[stn] := false;
+          stn := stn + 1;
+        endif;
         if d2_eof then
-          sq[c][sqn[c]] := f;
-          sqn[c] := sqn[c] + 1;
+          for i: 0..NF-1 do
+            if i < stn then
+              if stq[i] = f then steof[i] := true; endif;
+            endif;
+          endfor;
+          if ferr[f] then
+            -- staging discards an errored frame
+            assert stq[stn-1] = f "errored frame not at the staging tail";
+            stn := stn - 1;
+            undefine stq[stn];
+            undefine steof[stn];
+            fvis[f] := true;
+          endif;
         endif;
       endif;
     endif;
 
-    -- SPILL UNIT ON WRITER 1 (drain-through or refill, oldest frame of the class)
-    if w1a >= 1 & w1a <= NC then
-      c := w1a - 1;
-      if !w0_holds(c) then
-        w1fid[c] := sq[c][0];
+    -- SPILL UNIT: PACKER, DRAIN-THROUGH AND UNPACKER
+    if act = 1 then
+      ring[ringn] := stq[0];
+      ringn := ringn + 1;
+      pop_staging();
+    elsif act = 2 then
+      f := stq[0];
+      if caught_r & (GATE_EPOCH = 0 | fep[f] = pbep_seen) then
+        w1fid := f;
+        w1beats := 0;
+        w1ring := false;
+        pop_staging();
+      endif;
+    elsif act = 3 then
+      f := ring[0];
+      if (GATE_EPOCH = 0 | fep[f] = pbep_seen) then
+        w1fid := f;
+        w1beats := 0;
+        w1ring := true;
         for i: 0..NF-2 do
-          if i + 1 < sqn[c] then sq[c][i] := sq[c][i+1]; endif;
+          if i + 1 < ringn then ring[i] := ring[i+1]; endif;
         endfor;
-        sqn[c] := sqn[c] - 1;
-        undefine sq[c][sqn[c]];
+        ringn := ringn - 1;
+        undefine ring[ringn];
       endif;
     endif;
 
-    -- POOL B WRITER 0 APPEND
-    if w0app then
-      f := w0q[0];
-      append(fcls[f], f);
-      for i: 0..NF-2 do
-        if i + 1 < w0n then w0q[i] := w0q[i+1]; endif;
+    -- POOL B JOIN (takes the write port in a cycle without a writer-0 beat)
+    joined := false;
+    if jgo & !w0beat then
+      if !isundefined(w1fid) then
+        if w1beats > 0 then error "join inside a writer-1 frame"; endif;
+      endif;
+      side_open := false;
+      for g: fid_t do
+        if g < next_fid then
+          if fpath[g] = POOL & !isundefined(fpst[g]) then
+            if fpst[g] = P_OPEN & ftail[g] = SIDE then side_open := true; endif;
+          endif;
+        endif;
       endfor;
-      w0n := w0n - 1;
-      undefine w0q[w0n];
+      cover "join with a side-run frame open" side_open;
+      mep := 1 - mep;
+      for g: fid_t do
+        if g < next_fid then
+          if fpath[g] = POOL & !isundefined(ftail[g]) then
+            if ftail[g] = SIDE then ftail[g] := MAIN; endif;
+          endif;
+        endif;
+      endfor;
+      push(E_JOIN, 1, MAIN);
+      jpend := false;
+      joined := true;
     endif;
+
+    -- POOL B WRITER 1 (after writer 0 and the join)
+    if w1go & !w0beat & !joined then
+      f := w1fid;
+      if w1beats = 0 then
+        if w0_main_held() then error "writer 1 finds its class tail held by writer 0"; endif;
+        if fep[f] != mep then error "writer-1 frame outside the epoch of the class list"; endif;
+        w1lock := w1lock + 1;
+      endif;
+      w1beats := w1beats + 1;
+      if w1beats = fsize[f] then
+        push(E_FRAME, f, MAIN);
+        undefine w1fid;
+        undefine w1beats;
+        undefine w1ring;
+      endif;
+    endif;
+
+    -- POOL B APPEND, CHARGE RETURNED A CYCLE LATER
+    nret_v := false;
+    if popgo then
+      if pend[0].kind = E_JOIN then
+        for i: 0..NF-1 do
+          if i < siden then make_visible(side[i]); endif;
+        endfor;
+        undefine side;
+        siden := 0;
+      else
+        f := pend[0].fid;
+        if fpath[f] = RING then
+          make_visible(f);
+          older_app := fep[f] != ep;
+          w1lock := w1lock - 1;
+          nret_v := true;
+          nret_n := fsize[f];
+        else
+          fpst[f] := P_DONE;
+          if pend[0].kind = E_SCRAP then
+            cover "errored side-run frame" pend[0].tail = SIDE;
+            fvis[f] := true;
+          elsif pend[0].tail = SIDE then
+            side[siden] := f;
+            siden := siden + 1;
+          else
+            make_visible(f);
+          endif;
+        endif;
+      endif;
+      for i: 0..NE-2 do
+        if i + 1 < pendn then pend[i] := pend[i+1]; endif;
+      endfor;
+      pendn := pendn - 1;
+      undefine pend[pendn];
+    endif;
+
+    cover "older append in the cycle of a side-run EOF" older_app & side_eof;
 
     -- ADM_S2L: COUNT PIPELINE
     ncount := count;
-    if add_v then ncount[add_c] := ncount[add_c] + add_n; endif;
+    if add_v then ncount := ncount + add_n; endif;
     if sub_v then
-      if ncount[sub_c] < sub_n then error "return larger than the outstanding charge"; endif;
-      ncount[sub_c] := ncount[sub_c] - sub_n;
+      if ncount < sub_n then error "return larger than the outstanding charge"; endif;
+      ncount := ncount - sub_n;
     endif;
     nspill := spill;
+    nep := ep;
     nopen := open;
 
     -- ADM_S2L: BEAT ON I_IN AND STEERING
     in_v := false;
-    if !isundefined(cur) then
+    exit := false;
+    if gap then
+      ngap := ngap + 1;
+    elsif !isundefined(cur) then
       in_v := true;
       in_fid := cur;
       in_sof := false;
       in_eof := true;
       undefine cur;
-    elsif bc < NC then
+    elsif sof then
       in_v := true;
       in_fid := next_fid;
-      fcls[in_fid] := bc;
       fsize[in_fid] := s;
-      fdone[in_fid] := false;
+      fvis[in_fid] := false;
       next_fid := next_fid + 1;
       in_sof := true;
       in_eof := s = 1;
@@ -214,58 +464,61 @@ ruleset bc: 0..NC; s: size_t; enter: boolean; w0app: boolean; w1a: w1act_t do
     endif;
 
     if in_v then
-      c := fcls[in_fid];
+      f := in_fid;
       if in_sof then
-        if enter & !spill[c] then nspill[c] := true; endif;
-        if spill[c] | enter then
-          fpath[in_fid] := RING;
-          nopen[c] := true;
+        if spill & !enter & adm_caught & (EXIT_JOINED = 0 | adm_pbep = ep) then
+          -- hand-over: this frame and all later ones go to pool B
+          exit := true;
+          cover "hand-over with a spilled frame still in admission" ring_in_flight();
+          nspill := false;
+          nep := 1 - ep;
+          fpath[f] := POOL;
+        elsif spill | enter then
+          cover "re-entry before the join" !spill & mep != ep;
+          nspill := true;
+          fpath[f] := RING;
+          nopen := true;
         else
-          fpath[in_fid] := POOL;
+          fpath[f] := POOL;
         endif;
+        fep[f] := nep;
       endif;
-      if in_eof & fpath[in_fid] = RING then
-        nopen[c] := false;
+      if in_eof then
+        ferr[f] := e;
+        if e then nerr := nerr + 1; endif;
+        if fpath[f] = RING then nopen := false; endif;
       endif;
     endif;
 
-    -- ADM_S2L: CLEAR TEST, SAME STAGE AS THE SOF
-    for x: cls_t do
-      blocked := open[x];
-      if OPEN_EOF = 0 & in_v then
-        if in_eof & !in_sof & fcls[in_fid] = x then blocked := false; endif;
-      endif;
-      if EOF_GUARD = 1 & add_v then
-        if add_c = x then blocked := true; endif;
-      endif;
-      if in_v then
-        if in_sof & fcls[in_fid] = x & fpath[in_fid] = RING then blocked := true; endif;
-      endif;
-      if spill[x] & count[x] = 0 & !blocked then
-        nspill[x] := false;
-      endif;
-    endfor;
+    -- ADM_S2L: IDLE CLEAR, SAME STAGE AS THE SOF
+    blocked := open;
+    if OPEN_EOF = 0 & in_v then
+      if in_eof & !in_sof then blocked := false; endif;
+    endif;
+    if EOF_GUARD = 1 & add_v then blocked := true; endif;
+    if in_v then
+      if in_sof & fpath[in_fid] = RING then blocked := true; endif;
+    endif;
+    if spill & !exit & count = 0 & !blocked then
+      cover "idle clear" true;
+      nspill := false;
+    endif;
 
     -- ADM_S2L: REGISTERS
     add_v := false;
-    undefine add_c;
     undefine add_n;
     if in_v then
-      if in_eof & fpath[in_fid] = RING then
+      if in_eof & fpath[in_fid] = RING & !ferr[in_fid] then
         add_v := true;
-        add_c := fcls[in_fid];
         add_n := fsize[in_fid];
       endif;
     endif;
     sub_v := ret_v;
-    if ret_v then
-      sub_c := ret_c;
-      sub_n := ret_n;
-    else
-      undefine sub_c;
-      undefine sub_n;
-    endif;
+    if ret_v then sub_n := ret_n; else undefine sub_n; endif;
+    ret_v := nret_v;
+    if nret_v then ret_n := nret_n; else undefine ret_n; endif;
     spill := nspill;
+    ep := nep;
     count := ncount;
     open := nopen;
 
@@ -289,31 +542,27 @@ ruleset bc: 0..NC; s: size_t; enter: boolean; w0app: boolean; w1a: w1act_t do
       undefine d1_eof;
     endif;
 
-    -- WRITER 1 APPEND, CHARGE RETURNED A CYCLE LATER
-    ret_v := false;
-    undefine ret_c;
-    undefine ret_n;
-    if w1a > NC then
-      c := w1a - NC - 1;
-      f := w1fid[c];
-      append(c, f);
-      undefine w1fid[c];
-      ret_v := true;
-      ret_c := c;
-      ret_n := fsize[f];
+    cover "SOF in the cycle of a join request" req & sof;
+
+    -- REGISTERED STATUS BETWEEN THE UNITS
+    if req then
+      jpend := true;
+      w1ep := 1 - w1ep;
     endif;
+    ncaught := caught();
+    adm_caught := caught_r;
+    caught_r := ncaught;
+    adm_pbep := mep;
+    pbep_seen := mep;
   end;
 endruleset;
 
 invariant "one writer per class tail"
-  forall c: cls_t do !(w0_holds(c) & !isundefined(w1fid[c])) end;
+  !(w0_main_held() & !isundefined(w1fid) & w1beats > 0);
 
-invariant "a class with ring frames in flight stays in spill mode"
-  forall f: fid_t do
-    !isundefined(fpath[f]) -> ((fpath[f] = RING & !fdone[f]) -> spill[fcls[f]])
-  end;
+invariant "at most one hand-over in progress"
+  (w1ep = ep | w1ep = mep) & (jpend -> w1ep != mep);
 
-liveness "every frame delivered and every class out of spill mode"
+liveness "every frame delivered and the class out of spill mode"
   next_fid = NF + 1 & isundefined(cur) & isundefined(d1_fid) & isundefined(d2_fid) &
-  (forall f: fid_t do fdone[f] end) &
-  (forall c: cls_t do !spill[c] end);
+  (forall f: fid_t do fvis[f] end) & !spill & mep = ep & !jpend & pendn = 0;
