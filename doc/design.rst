@@ -124,16 +124,17 @@ Hand-over signals
        - From, to
        - Meaning
      * - ``o_spill_epoch``
-       - ``adm_s2l`` to the spill unit
+       - ``adm_s2l`` to the spill unit (``i_adm_epoch``)
        - Admission's epoch, toggled in the cycle after a hand-over SOF
      * - ``o_caught_up``
-       - spill unit to ``adm_s2l``
+       - spill unit to ``adm_s2l`` (``i_spill_caught``)
        - Ring caught up, 1 in reset
      * - ``o_epoch``
-       - pool B to ``adm_s2l`` and the spill unit
+       - pool B to ``adm_s2l`` (``i_pool_epoch``) and the spill unit
+         (``i_pb_epoch``)
        - Epoch of the class list, toggled by the join
      * - ``o_pb_join``
-       - spill unit to pool B
+       - spill unit to pool B (``i_join``)
        - One-cycle join request, on the ungated clock
 
 Spill unit and pool B reservations
@@ -215,7 +216,7 @@ Side runs and the join (pool B)
   its first good frame) and the reader is not told. An errored side frame is
   released and leaves the side tail where it was.
 
-  The join of class ``c`` is taken in the first cycle after ``i_pb_join[c]``
+  The join of class ``c`` is taken in the first cycle after ``i_join[c]``
   in which writer 0 writes no beat. Writer 1 is refused the write port in that
   cycle. If the side run holds a frame, finished or open, the join:
 

@@ -69,8 +69,10 @@ We had to decide these points.
   packed. Both must keep order.
 - The exit test may run in any state, since every rule is atomic.
 - Skip runs, the failed-write list and its removal at the last unit of a block
-  follow the deep path section. The model carries switches for the three
-  alternatives below.
+  follow the deep path section, and so does the bad block range a failed write
+  widens when the list is full. A block in the range is bad whatever its
+  header says. The range is retired by the same unpacked-burst rule as in the
+  deep path section. The model carries switches for the alternatives below.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -185,12 +187,14 @@ Findings
      record.
    - Expected: the ring continues (no error stops the ring).
    - Seen: no write commits again and every spilling class stops.
-   - Fixes considered: hold ``BREADY`` low only for an error response that
-     finds the list full (which needs ``BREADY`` to depend on ``BRESP``), or
-     keep one failed block range per class, which needs no limit. The model
-     passes with the first. The RTL builds the second (``BREADY`` is never
-     held, see the deep path section), which the model does not include. Unit
-     test ``wr_err_list_full``.
+   - Fix, built: a failed write that finds the list full widens a bad block
+     range of its class, and ``BREADY`` is never held (see the deep path
+     section). The model carries it as ``FWL_FULL``. ``msg_fixed`` keeps the
+     run's one failed write in the list, and ``msg_fixed_range`` gives the list
+     no free entry, so that write goes to the range. Holding ``BREADY`` low
+     only for an error response that finds the list full was the other fix
+     considered. It needs ``BREADY`` to depend on ``BRESP`` and is no longer
+     modelled. Unit test ``wr_err_list_full``.
 
 4. The admission exit test needs both of its guards, read strictly.
 

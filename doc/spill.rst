@@ -259,14 +259,15 @@ Epochs
   Every class has an epoch bit in three places. ``adm_s2l`` toggles its copy
   (``o_spill_epoch[c]``) at every hand-over, and every frame it steers carries
   the value after that toggle in ``epoch`` on each beat. Pool B keeps the epoch
-  of the class list (``o_pb_epoch[c]``), and the spill unit keeps the epoch of
-  the frames it may still hand to writer 1. Frames of the older epoch are the
+  of the class list (pool B's ``o_epoch[c]``, seen here as ``i_pb_epoch[c]``),
+  and the spill unit keeps the epoch of the frames it may still hand to
+  writer 1. Frames of the older epoch are the
   ones steered to the spill unit before the hand-over. At most two epochs of a
   class are live at once, because a hand-over starts only when pool B's epoch
   equals admission's.
 
 Hand-over bound
-  If ``o_caught_up[c]`` first shows the ring caught up in cycle ``k``, the
+  The bound is 2 cycles. If ``o_caught_up[c]`` first shows the ring caught up in cycle ``k``, the
   spill bit is cleared by the first SOF of the class in cycle ``k+1`` or later
   (2 cycles after the caught-up condition itself holds), unless the entry rule
   fires at that SOF or the previous hand-over of the class has not joined.
@@ -274,8 +275,8 @@ Hand-over bound
 
 Staged frames of the class
   Frames of the older epoch that are still in staging drain through writer 1
-  whenever the class is caught up and pool B has room by the rule below. Otherwise they are packed into
-  the ring, which only delays the join. A staged frame never waits, so frames
+  whenever the class is caught up and pool B has room by the rule below.
+  Otherwise they are packed into the ring, which only delays the join. A staged frame never waits, so frames
   of other classes never wait behind it. A frame drains through when all of
   these hold:
 
