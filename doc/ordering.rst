@@ -97,16 +97,19 @@ its main tail. The model reaches the same 399,090 states with and without it
 and passes both ways, because staging holds a frame until its EOF. The design
 leaves the test out and keeps the assertion.
 
-These cases fall out of the search, and each is reached on the way to a pass:
+Each case below is a rumur cover in the model, and a run fails if one of its
+covers is never reached:
 
-- a SOF of the class in the cycle of the hand-over, and in the cycle of the
-  join request;
-- the last older frame's EOF on writer 1 in the same cycle as the first
-  side-run EOF on writer 0, and its append in the same cycle as a side frame's;
-- a side-run frame open at the join, and an errored side-run frame;
-- the entry rule firing at the SOF right after a hand-over (re-entry before the
-  join), and a hand-over at the SOF right after an entry;
-- the idle clear after the class's traffic stops.
+- a SOF of the class in the cycle of a join request;
+- a hand-over while the frame that entered spill mode just before is still in
+  admission's pipeline;
+- the append of an older frame in the cycle of a side-run EOF (writer 0 and
+  writer 1 share the write port, so their EOF beats never share a cycle);
+- a join with a side-run frame open, which needs an idle cycle inside a frame
+  on ``i_in``, so only ``pipe_spec`` has it;
+- an errored side-run frame;
+- re-entry before the join, as after a pause during the hand-over;
+- the idle clear.
 
 Results
 ~~~~~~~
@@ -127,17 +130,30 @@ jobs running.
      - 179 s
      - Progress violated (finding 2)
    * - ``msg_fixed`` (fixes 2 and 3, failed write kept in the list)
-     - MSGFIXED
+     - 1,717,135
+     - 153 s
+     - Pass
    * - ``msg_fixed_range`` (the failed write widens the class's bad range)
-     - MSGRANGE
+     - 1,725,301
+     - 157 s
+     - Pass
    * - ``msg_fixed_release`` (also frees a list entry at the end of its write)
-     - MSGREL
+     - 1,725,301
+     - 156 s
+     - Pass
    * - ``pipe_spec`` (hand-over as written in the admission and deep path
-       notes)
-     - PIPESPEC
+       notes, three frames)
+     - 57,876
+     - 98 s
+     - Pass
+   * - ``pipe_four_frames`` (four frames, no idle cycle inside a frame)
+     - PIPEFOUR
 
 ``make model`` also runs witness configurations, each of which must fail with a
-named property, so that every property is shown to be able to fail: the
+named property, so that every property is shown to be able to fail. With one
+failed write the range behaves as a list entry freed at the end of its write,
+which is why ``msg_fixed_range`` and ``msg_fixed_release`` reach the same
+states. The witnesses are the
 drain-through rule of finding 1, the two halves of findings 2 and 3, the two
 idle-clear guards of finding 4, the join request of finding 5, the writer-1
 epoch gate, a hand-over that does not wait for the previous join, the lock
@@ -206,9 +222,11 @@ Findings
      EOF", or without the "no EOF in cycle ``t-1``" guard: the spill bit is
      cleared while the first frame is still on its way to the staging, and the
      second frame reaches pool B first.
-   - Resolution: none needed if "between SOF and EOF" includes the cycle of the
-     EOF beat, which the admission section should say. This case belongs to the
-     ``adm`` unit bench or the top-level tests.
+   - Resolution: "between SOF and EOF" includes the cycle of the EOF beat, as
+     the admission notes now say. These guards now belong to the idle clear.
+     In the pipeline model with the hand-over, either missing guard shows as
+     one writer of pool B finding the class's main tail held by the other.
+     This case belongs to the ``adm`` unit bench or the top-level tests.
 
 5. The join request must count a frame on the staging input.
 
@@ -232,8 +250,11 @@ Findings
      writer-0 frame of the class starts on the merged main tail.
    - Expected: writer 0 writes its frame, which is appended after the older
      frame and the side run.
-   - Seen with the lock held from SOF to append: writer 0 finds the main tail
-     held by writer 1, and writer 0 cannot wait.
+   - Seen with the lock held from SOF to append: one writer finds the main
+     tail held by the other. With four frames it was writer 0 after a join,
+     which cannot wait. With three it is writer 1 behind a writer-0 frame that
+     has ended but is not yet appended, and a waiting writer 1 holds back
+     every class.
    - Fix, in the design notes: a writer holds its tail from the SOF beat to
      the EOF beat. The append FIFO keeps the order of EOF beats, so the later
      frame is still appended after the earlier one. Witness

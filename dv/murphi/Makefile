@@ -53,9 +53,9 @@ msg_skip_to_next_block:
 msg_bready_stall:
 	$(RUN) $(MSG) $@ $(BUILD) "liveness property" $(SKIP_FIX)
 pipe_open_at_eof:
-	$(RUN) $(PIPE) $@ $(BUILD) "writer 0 finds its class tail held by writer 1" 's/^  OPEN_EOF: 1;/  OPEN_EOF: 0;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  OPEN_EOF: 1;/  OPEN_EOF: 0;/'
 pipe_no_eof_guard:
-	$(RUN) $(PIPE) $@ $(BUILD) "class order broken" 's/^  EOF_GUARD: 1;/  EOF_GUARD: 0;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  EOF_GUARD: 1;/  EOF_GUARD: 0;/'
 pipe_join_stored_only:
 	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  JOIN_INPUT: 1;/  JOIN_INPUT: 0;/'
 pipe_no_epoch_gate:
@@ -63,7 +63,7 @@ pipe_no_epoch_gate:
 pipe_exit_before_join:
 	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
 pipe_lock_to_append:
-	$(RUN) $(PIPE) $@ $(BUILD) "writer 0 finds its class tail held by writer 1" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
 msg_exit_ignores_open:
 	$(RUN) $(MSG) $@ $(BUILD) "stays in spill mode" $(FIXED) 's/spill\[c\] & sent\[c\] = ret\[c\] & !ring_open\[c\]/spill[c] \& sent[c] = ret[c]/'
 msg_writer1_ignores_lock:
