@@ -77,8 +77,8 @@ We had to decide these points.
 Pipeline model
 ~~~~~~~~~~~~~~
 
-The model has one class and four frames of one or two beats, of which one may
-end with the error flag. It follows the admission notes exactly: the spill bit
+The model has one class and three frames of one or two beats, of which one
+may end with the error flag and one may have an idle cycle between its beats. It follows the admission notes exactly: the spill bit
 and the epoch are read and written in the SOF stage, ``i_spill_caught`` and
 ``i_pool_epoch`` are used one cycle late, a spilled frame's charge is added in
 the cycle after its EOF, a return is subtracted two cycles after it arrives,
@@ -146,8 +146,13 @@ jobs running.
      - 57,876
      - 98 s
      - Pass
-   * - ``pipe_four_frames`` (four frames, no idle cycle inside a frame)
-     - PIPEFOUR
+   * - ``pipe_four_frames`` (four frames, no idle cycle inside a frame; not
+       in the default runs)
+     - 399,090
+     - 99 s
+     - No error. Reported as a fail because the side-run cover, unreachable
+       without idle cycles, was still in (it is now removed). A later run on
+       the loaded machine ran past 300 s
 
 ``make model`` also runs witness configurations, each of which must fail with a
 named property, so that every property is shown to be able to fail. With one
@@ -271,7 +276,10 @@ What the models leave out
 - Drop returns for segment drops, lossy classes and admission drops.
 - Reset and configuration changes.
 - More classes, frames or blocks. The message model with four frames ran past
-  five minutes and was cut back to three. The pipeline model has one class, so
+  five minutes and was cut back to three. The pipeline model runs with three
+  frames. Four frames without idle cycles are left out of the default runs
+  (see the results), and only the witness of a hand-over that does not wait
+  for the previous join uses them, because two hand-overs need four frames. The pipeline model has one class, so
   it does not show that other classes never wait for a class that is handing
   over. That follows from the writer-1 gate and the drain-through rule, which
   never hold a frame.

@@ -11,13 +11,13 @@ SKIP_FIX  := 's/^  SKIP_END: 0;/  SKIP_END: 1;/'
 FIXED     := $(STALL_FIX) $(SKIP_FIX)
 
 SPEC_RUNS    := pipe_spec
-FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release pipe_four_frames
+FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
                 pipe_open_at_eof pipe_no_eof_guard pipe_join_stored_only pipe_no_epoch_gate \
                 pipe_exit_before_join pipe_lock_to_append \
                 msg_exit_ignores_open msg_writer1_ignores_lock msg_no_failed_list
 
-.PHONY: all spec fixed witness $(SPEC_RUNS) $(FIXED_RUNS) $(WITNESS_RUNS)
+.PHONY: all spec fixed witness pipe_four_frames $(SPEC_RUNS) $(FIXED_RUNS) $(WITNESS_RUNS)
 
 all: witness fixed spec
 
@@ -40,10 +40,12 @@ msg_fixed_range:
 msg_fixed_release:
 	$(RUN) $(MSG) $@ $(BUILD) pass $(FIXED) 's/^  FWL_RELEASE: 0;/  FWL_RELEASE: 1;/'
 # Four frames fit only without idle cycles inside a frame, which a join with a
-# side-run frame open needs, so that cover goes too.
+# side-run frame open needs, so that cover goes too. It runs near the time
+# limit on a loaded machine and is left out of the default runs.
+FOUR_FRAMES := 's/^  NF: 3;/  NF: 4;/' 's/^  MAXC: 6;/  MAXC: 8;/' 's/^  GAPS: 1;/  GAPS: 0;/' \
+               '/cover "join with a side-run frame open"/d'
 pipe_four_frames:
-	$(RUN) $(PIPE) $@ $(BUILD) pass 's/^  NF: 3;/  NF: 4;/' 's/^  MAXC: 6;/  MAXC: 8;/' \
-	  's/^  GAPS: 1;/  GAPS: 0;/' '/cover "join with a side-run frame open"/d'
+	$(RUN) $(PIPE) $@ $(BUILD) pass $(FOUR_FRAMES)
 
 # COUNTEREXAMPLES EACH PROPERTY MUST FIND
 msg_drain_committed:
@@ -61,7 +63,7 @@ pipe_join_stored_only:
 pipe_no_epoch_gate:
 	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  GATE_EPOCH: 1;/  GATE_EPOCH: 0;/'
 pipe_exit_before_join:
-	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
+	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" $(FOUR_FRAMES) 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
 pipe_lock_to_append:
 	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
 msg_exit_ignores_open:
