@@ -109,7 +109,8 @@ weakness found by probing or reasoning.
   load after one pause stops writing to HBM but stays in spill mode, with the
   spill unit's clock enabled, because every SOF arrives before the previous
   frame's charge has come back (spill `drain_steady_60` checks the rest). The
-  fix needs a change to the exit rule across `gtm_adm` and pool B.
+  exit by hand-over that removes this is specified in `doc/spill.rst` and
+  model-checked (`make model`), but not yet built in RTL.
 - A frame delivered with the HBM error flag whose record header lay in a bad
   block has its length rounded up to 8 bytes (the deep path section states it).
 - Timing is not closed for the whole block: `gtm_spill` and `gtm_top` did not
