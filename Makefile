@@ -6,7 +6,7 @@ RTL_F     := rtl/gtm.f
 RTL_SRCS  := $(shell cat $(RTL_F))
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O2 -CFLAGS -O2
-UNITS     := cell adm spill ram
+UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
 

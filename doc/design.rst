@@ -206,7 +206,11 @@ Spill unit
   ungated clock, and the enable is forced high in reset.
 
 Registers
-  APB accesses take one wait state. Counters are 64-bit entries in register
-  files updated by a three-stage read-modify-write pipeline with forwarding,
-  and PFC and HBM error counters are flops. A counter reads 0 until its first
-  event after reset (a per-counter valid flop), so no sweep is needed.
+  Every counter is a 64-bit word in one 288-word register file (three
+  128x64 macros) plus a 9-bit or 22-bit delta in flops that takes its events.
+  A four-stage fold pipeline with forwarding adds deltas to words, driven by
+  a sweep over the slots, and a counter read is a fold whose sum is the read
+  data. Counter reads therefore take four wait states and every other access
+  one, whatever the traffic. Live bits, reset and cleared together, make a
+  counter read 0 until it is next written, so neither reset nor a clear of
+  every counter sweeps the RAM.

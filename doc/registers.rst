@@ -10,9 +10,11 @@ two words.
 APB timing
 ----------
 
-Every transfer has exactly one wait state: ``PREADY`` is low in the first
-cycle of the access phase and high in the second, and ``PRDATA`` and
-``PSLVERR`` come from flops. A write takes effect at the end of the first
+A counter read has exactly four wait states: ``PREADY`` is low in the first
+four cycles of the access phase and high in the fifth. Every other transfer,
+including a counter write, has exactly one wait state: ``PREADY`` is low in the
+first cycle of the access phase and high in the second. The wait is fixed and
+does not depend on traffic. ``PRDATA`` and ``PSLVERR`` come from flops. A write takes effect at the end of the first
 access cycle, so the new value drives the units from the cycle in which
 ``PREADY`` is high. ``PSTRB`` is honoured per byte lane on every writable
 register, and a write with a checked field is judged on the merged word (old
@@ -20,7 +22,7 @@ bytes where the strobe is low). ``PPROT`` is not used.
 
 Transfers may follow each other with no idle cycle: ``PSEL`` stays high,
 ``PENABLE`` drops for the next setup phase, and the next transfer again takes
-one wait state. A cycle with ``PENABLE`` high and ``PSEL`` low is not an
+its own wait states. A cycle with ``PENABLE`` high and ``PSEL`` low is not an
 access. It is ignored and flagged by an assertion.
 
 While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
@@ -743,10 +745,8 @@ Reading and clearing counters
 - A write of any value to either word of a counter clears the whole counter,
   whatever ``PSTRB`` holds. Writing 1 to ``CNT_CLEAR.all`` clears every counter
   in the same cycle.
-- Counters read as zero from the first cycle after reset. The counter RAMs are
-  not reset and are not swept. A valid bit per counter, kept in flops and
-  reset, makes a counter read as zero until its first event after a reset or
-  clear, so there is no sweep period and no access has to wait.
+- Counters read as zero from the first cycle after reset. No access waits for
+  a reset or a clear to finish.
 
 Requests that meet on one register
 ----------------------------------
@@ -761,12 +761,15 @@ Requests that meet on one register
      - The clear goes first, so the counter holds exactly that event
        afterwards. Every event presented in an earlier cycle is cleared
    * - Counter event and a read of that counter
-     - The read returns every event presented at least 4 cycles before its
-       first access cycle and none presented in that cycle or later. Events in
-       between may or may not be included, and are never lost
+     - The read returns exactly the events presented before its first access
+       cycle. An event in that cycle or later is left for the next read, and
+       is never lost
    * - Events on one counter in consecutive cycles
      - All counted. Each counter has one source, which reports at most one
        event a cycle, so two events never meet on one counter in a cycle
+   * - Events on several counters in one cycle, including all eight classes
+       of a PFC counter
+     - All counted
    * - An interrupt cause and a write of 1 to its ``IRQ_STATUS`` bit in one
        cycle
      - The bit stays set
@@ -785,17 +788,64 @@ Requests that meet on one register
 Counter implementation
 ----------------------
 
-Each event source has its own bank, a register file with one word per class
-that holds the frame count and, where the source has one, the byte count.
-Every bank updates through a three-stage read-modify-write pipeline: the RAM
-is read in the cycle the event is presented, the sum is formed in the next
-cycle, and it is written back in the third. An event on the same class as one
-of the two events before it takes the newer sum from the pipeline instead of
-the RAM word. A second copy of each bank, written with the same words, serves
-APB reads so that reads never take the update pipeline's read port. PFC
-counters and the two HBM response counters are flops, because one PFC frame
-can name all eight classes in one cycle.
+Every counter has a slot in one register file of 288 words of 64 bits, and a
+small delta in flops that collects its events. The slot is ``8k + c`` for
+class ``c`` of kind index ``k``:
 
-The live bits mentioned above are flops, one per counter. A clear resets the
-bit and zeroes the counter's sums still in the pipeline. There is no reset
-sweep, so the sweep length is zero cycles.
+.. list-table::
+   :header-rows: 1
+
+   * - Kind index
+     - Counters
+   * - 0 to 9
+     - Local port block, in address order (``LOCAL_RX_FRAMES`` to
+       ``LOCAL_PFC_TX``)
+   * - 10 to 19
+     - Span port block, in address order
+   * - 20 to 23
+     - ``l2s`` block, in address order
+   * - 24 to 29
+     - ``s2l`` block, in address order
+   * - 30 to 34
+     - Deep path, ``REFILL_FRAMES`` to ``SEG_DROP_FRAMES``
+   * - 35
+     - ``HBM_WR_RESP_ERR`` (class 0) and ``HBM_RD_RESP_ERR`` (class 1)
+
+A counter's value is its word, or zero while its live bit is clear, plus its
+delta. Events only add to the deltas, so any number of counters can count in
+one cycle and the register file needs one read and one write port. Under the
+ASAP7 mapping it is three ``fakeregfile_128x64`` macros.
+
+A fold adds a delta to its word through a four-stage pipeline with one
+operation a cycle:
+
+- F0 takes the slot. It reads the word, copies the delta and restarts the
+  delta from the events of that cycle.
+- F1 waits for the RAM word.
+- F2 adds the copied delta to the newest value of the word. The RAM read in F0
+  misses the three words written from that cycle on, so a match with one of
+  them takes the pipeline's copy instead.
+- F3 writes the sum and sets the live bit.
+
+A sweep offers one slot a cycle in turn and folds it when its delta is not
+zero. A register access takes F0 ahead of the sweep, which then waits a
+cycle:
+
+- a counter read is a fold whose sum is also the read data, so it holds
+  exactly the events before F0 (the first access cycle). The sum leaves F3 in
+  the fourth access cycle and ``PRDATA`` is loaded from it, which gives the
+  four wait states;
+- a counter write is a fold that writes zero and drops the old delta;
+- a write to ``CNT_CLEAR.all`` takes F0 with no slot, clears every delta and
+  live bit, and zeroes the sums in F1 and F2. A sum written in that same cycle
+  is masked by its cleared live bit.
+
+An APB transfer lasts at least three cycles and takes F0 in one of them, so
+the sweep advances in two cycles out of three and returns to every slot within
+432 cycles. A delta therefore never holds more than 432 events, which sets its
+width: 9 bits for frame counts and 22 bits for byte counts (432 frames of
+9,212 bytes).
+
+The register file is not reset and never swept. Reset and ``CNT_CLEAR.all``
+act on the 288 live bits and the deltas only, so no access has to wait after
+either.

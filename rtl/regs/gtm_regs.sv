@@ -33,79 +33,6 @@ module gtm_regs
   output logic                  o_irq
 );
 
-  localparam int COUNT_W = 64;
-  localparam int BANKS = 23;
-  localparam int BANK_FIELDS = 2;  // frames and bytes
-  localparam int PFC_GROUPS = 4;  // local RX, local TX, span RX, span TX
-  localparam int FLOP_COUNTERS = PFC_GROUPS * NUM_CLASSES + 2;
-  localparam int WR_RESP_IDX = PFC_GROUPS * NUM_CLASSES;
-  localparam int RD_RESP_IDX = WR_RESP_IDX + 1;
-  localparam logic [CNT_ID_W-1:0] NO_ID = '1;  // block 7 does not exist
-
-  typedef logic [CNT_ID_W-1:0] cnt_id_t;
-
-  // BANK TABLE
-  // Bank b counts the event bank_evt[b]: frames at BANK_FRAMES_ID[b] and,
-  // for two-field banks, client bytes at BANK_BYTES_ID[b].
-  localparam cnt_id_t BANK_FRAMES_ID[BANKS] = '{
-    cnt_id(ADDR_LOCAL_RX_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_TX_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_RX_ERR[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_RUNT[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_GIANT[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_MAC_CTRL[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_RX_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_TX_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_RX_ERR[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_RUNT[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_GIANT[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_MAC_CTRL[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_L2S_ACCEPT_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_L2S_LOSSY_DROP[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_L2S_OVERRUN_DROP[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_S2L_ACCEPT_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_S2L_LOSSY_DROP[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_S2L_OVERRUN_DROP[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_S2L_SPILL_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_REFILL_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_HBM_ERR_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_HBM_LOST_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SEG_DROP_FRAMES[APB_ADDR_W-1:CNT_KEY_LSB])
-  };
-
-  localparam cnt_id_t BANK_BYTES_ID[BANKS] = '{
-    cnt_id(ADDR_LOCAL_RX_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_TX_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    NO_ID,
-    NO_ID,
-    NO_ID,
-    NO_ID,
-    cnt_id(ADDR_SPAN_RX_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_TX_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    NO_ID,
-    NO_ID,
-    NO_ID,
-    NO_ID,
-    cnt_id(ADDR_L2S_ACCEPT_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    NO_ID,
-    NO_ID,
-    cnt_id(ADDR_S2L_ACCEPT_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    NO_ID,
-    NO_ID,
-    cnt_id(ADDR_S2L_SPILL_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_REFILL_BYTES[APB_ADDR_W-1:CNT_KEY_LSB]),
-    NO_ID,
-    NO_ID,
-    NO_ID
-  };
-
-  localparam cnt_id_t PFC_ID[PFC_GROUPS] = '{
-    cnt_id(ADDR_LOCAL_PFC_RX[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_LOCAL_PFC_TX[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_PFC_RX[APB_ADDR_W-1:CNT_KEY_LSB]),
-    cnt_id(ADDR_SPAN_PFC_TX[APB_ADDR_W-1:CNT_KEY_LSB])
-  };
-
   // APB
   logic                                  access;
   logic                                  first;
@@ -137,33 +64,24 @@ module gtm_regs
   logic                                  irq_r;
   logic                                  clear_all;
 
-  // COUNTER DECODE
-  logic                                  cnt_space;
-  cnt_key_t                              cnt_key;
-  cnt_id_t                               cnt_addr_id;
-  logic [CLASS_W-1:0]                    cnt_class;
-  logic                                  cnt_high;
-  logic                                  cnt_hit;
-  logic                                  cnt_match;
-  logic [COUNT_W-1:0]                    cnt_value;
-  logic                                  cnt_write;
-
-  // COUNTER BANKS
-  gtm_frame_evt_t [BANKS-1:0]                                       bank_evt;
-  logic [BANKS-1:0][NUM_CLASSES-1:0][BANK_FIELDS-1:0]               bank_clear;
-  logic [BANKS-1:0]                                                 bank_rd_en;
-  logic [BANKS-1:0][BANK_FIELDS-1:0][COUNT_W-1:0]                   bank_count;
-
-  // FLOP COUNTERS
-  logic [FLOP_COUNTERS-1:0][COUNT_W-1:0] flop_count_r;
-  logic [FLOP_COUNTERS-1:0][COUNT_W-1:0] flop_count_nxt;
-  logic [FLOP_COUNTERS-1:0]              flop_inc;
-  logic [FLOP_COUNTERS-1:0]              flop_clear;
+  // COUNTERS
+  cnt_decode_t                                   cnt_dec;
+  logic                                          cnt_hit;
+  logic                                          cnt_high;
+  logic                                          cnt_read;
+  logic                                          cnt_write;
+  logic                                          cnt_rd_valid;
+  logic [CNT_COUNT_W-1:0]                        cnt_rd_count;
+  gtm_word_t                                     cnt_rd_word;
+  logic [CNT_KINDS-1:0][NUM_CLASSES-1:0]         evt_hit;
+  logic [CNT_KINDS-1:0][LEN_W-1:0]               evt_bytes;
+  logic                                          active_r;  // a transfer is past its first access cycle
 
   // HIGH WORD LATCH
-  logic [COUNT_W-APB_DATA_W-1:0]         hold_r;
-  logic [APB_ADDR_W-1:CNT_CLASS_LSB]     hold_addr_r;
-  logic                                  hold_valid_r;
+  logic [CNT_COUNT_W-APB_DATA_W-1:0]             hold_r;
+  logic [APB_ADDR_W-1:CNT_CLASS_LSB]             hold_addr_r;
+  logic                                          hold_valid_r;
+  logic                                          hold_hit;
 
   // Never counted: l2s admission has no spill path.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -171,20 +89,23 @@ module gtm_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   // APB HANDSHAKE
-  // One wait state: the first access cycle decodes and performs the
-  // transfer, and the second completes it from flops.
+  // The first access cycle decodes and performs the transfer. A counter read
+  // completes when the counter store returns its count, every other transfer
+  // in the next cycle, and PRDATA and PSLVERR come from flops.
   assign access = i_psel && i_penable;
-  assign first  = access && !pready_r && i_rst_n;
+  assign first  = access && !active_r && i_rst_n;
   assign wr_en  = first && i_pwrite;
   assign rd_en  = first && !i_pwrite;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      active_r  <= 1'b0;
       pready_r  <= 1'b0;
       prdata_r  <= '0;
       pslverr_r <= 1'b0;
     end else begin
-      pready_r  <= first;
+      active_r  <= first || (active_r && !pready_r);
+      pready_r  <= (first && !cnt_read) || cnt_rd_valid;
       prdata_r  <= prdata_nxt;
       pslverr_r <= pslverr_nxt;
     end
@@ -192,9 +113,8 @@ module gtm_regs
 
   assign hit         = cfg_hit || glob_hit || cnt_hit;
   assign wr_error    = (cfg_hit && cfg_wr_error);
-  assign rd_value    = cfg_hit ? cfg_rd_data
-                       : (glob_hit ? glob_rd_data : cnt_value[APB_DATA_W-1:0]);
-  assign prdata_nxt  = (rd_en && hit) ? rd_value : '0;
+  assign rd_value    = cfg_hit ? cfg_rd_data : glob_rd_data;
+  assign prdata_nxt  = cnt_rd_valid ? cnt_rd_word : ((rd_en && hit && !cnt_hit) ? rd_value : '0);
   assign pslverr_nxt = first && (!hit || (i_pwrite && wr_error));
 
   // Gated so that PREADY is low from the first cycle of reset.
@@ -272,64 +192,17 @@ module gtm_regs
   assign o_irq = irq_r;
 
   // COUNTER DECODE
-  assign cnt_key     = i_paddr[APB_ADDR_W-1:CNT_KEY_LSB];
-  assign cnt_space   = (i_paddr[1:0] == 2'b00)
-                       && ((cnt_key.group == CNT_GROUP_PORTS)
-                           || ((cnt_key.group == CNT_GROUP_DEEP) && (cnt_key.block == '0)));
-  assign cnt_addr_id = cnt_id(cnt_key);
-  assign cnt_class   = i_paddr[CNT_CLASS_LSB+:CLASS_W];
-  assign cnt_high    = i_paddr[CNT_HIGH_BIT];
-  assign cnt_write   = wr_en && cnt_hit;
+  assign cnt_dec   = cnt_decode(i_paddr[APB_ADDR_W-1:CNT_CLASS_LSB]);
+  assign cnt_hit   = cnt_dec.hit && (i_paddr[1:0] == 2'b00);
+  assign cnt_high  = i_paddr[CNT_HIGH_BIT];
+  assign cnt_read  = rd_en && cnt_hit;
+  assign cnt_write = wr_en && cnt_hit;
 
-  // Every bank reads whenever APB selects one of its counters, so the word
-  // is ready in the first access cycle, one cycle after the setup phase. At
-  // most one counter matches, so the read data is an OR of the matches.
-  always_comb begin
-    cnt_hit    = 1'b0;
-    cnt_value  = '0;
-    bank_rd_en = '0;
-    bank_clear = '0;
-    flop_clear = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int field = 0; field < BANK_FIELDS; field++) begin
-        cnt_match = cnt_space
-                    && (cnt_addr_id == ((field == 0) ? BANK_FRAMES_ID[bank] : BANK_BYTES_ID[bank]));
-        cnt_hit   |= cnt_match;
-        cnt_value |= cnt_match ? bank_count[bank][field] : '0;
-        bank_rd_en[bank] |= cnt_match && i_psel;
-        bank_clear[bank][cnt_class][field] = cnt_match && wr_en;
-      end
-    end
-    for (int group = 0; group < PFC_GROUPS; group++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        cnt_match = cnt_space && (cnt_addr_id == PFC_ID[group]) && (cnt_class == CLASS_W'(c));
-        cnt_hit   |= cnt_match;
-        cnt_value |= cnt_match ? flop_count_r[group*NUM_CLASSES+c] : '0;
-        flop_clear[group*NUM_CLASSES+c] = cnt_match && wr_en;
-      end
-    end
-    cnt_match = cnt_space && (cnt_addr_id == cnt_id(ADDR_HBM_WR_RESP_ERR[APB_ADDR_W-1:CNT_KEY_LSB]))
-                && (cnt_class == ADDR_HBM_WR_RESP_ERR[CNT_CLASS_LSB+:CLASS_W]);
-    cnt_hit   |= cnt_match;
-    cnt_value |= cnt_match ? flop_count_r[WR_RESP_IDX] : '0;
-    flop_clear[WR_RESP_IDX] = cnt_match && wr_en;
-    cnt_match = cnt_space && (cnt_addr_id == cnt_id(ADDR_HBM_RD_RESP_ERR[APB_ADDR_W-1:CNT_KEY_LSB]))
-                && (cnt_class == ADDR_HBM_RD_RESP_ERR[CNT_CLASS_LSB+:CLASS_W]);
-    cnt_hit   |= cnt_match;
-    cnt_value |= cnt_match ? flop_count_r[RD_RESP_IDX] : '0;
-    flop_clear[RD_RESP_IDX] = cnt_match && wr_en;
-    if (clear_all) begin
-      bank_clear = '1;
-      flop_clear = '1;
-    end
-    if (cnt_high) begin
-      if (hold_valid_r && (hold_addr_r == i_paddr[APB_ADDR_W-1:CNT_CLASS_LSB])) begin
-        cnt_value[APB_DATA_W-1:0] = hold_r;
-      end else begin
-        cnt_value[APB_DATA_W-1:0] = cnt_value[COUNT_W-1:APB_DATA_W];
-      end
-    end
-  end
+  // COUNTER READ DATA
+  // The address is still held by the master when the count returns.
+  assign hold_hit    = hold_valid_r && (hold_addr_r == i_paddr[APB_ADDR_W-1:CNT_CLASS_LSB]);
+  assign cnt_rd_word = !cnt_high ? cnt_rd_count[APB_DATA_W-1:0]
+                       : (hold_hit ? hold_r : cnt_rd_count[CNT_COUNT_W-1:APB_DATA_W]);
 
   // HIGH WORD LATCH
   always_ff @(posedge i_clk) begin
@@ -337,118 +210,140 @@ module gtm_regs
       hold_valid_r <= 1'b0;
     end else if (clear_all || cnt_write) begin
       hold_valid_r <= 1'b0;
-    end else if (rd_en && cnt_hit && !cnt_high) begin
+    end else if (cnt_rd_valid && !cnt_high) begin
       hold_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_en && cnt_hit && !cnt_high) begin
-      hold_r      <= cnt_value[COUNT_W-1:APB_DATA_W];
+    if (cnt_rd_valid && !cnt_high) begin
+      hold_r      <= cnt_rd_count[CNT_COUNT_W-1:APB_DATA_W];
       hold_addr_r <= i_paddr[APB_ADDR_W-1:CNT_CLASS_LSB];
     end
   end
 
-  // COUNTER BANKS
-  assign bank_evt[0]  = i_local_evt.rx_frame;
-  assign bank_evt[1]  = i_ltx_evt;
-  assign bank_evt[2]  = i_local_evt.rx_err;
-  assign bank_evt[3]  = i_local_evt.runt;
-  assign bank_evt[4]  = i_local_evt.giant;
-  assign bank_evt[5]  = i_local_evt.mac_ctrl;
-  assign bank_evt[6]  = i_span_evt.rx_frame;
-  assign bank_evt[7]  = i_stx_evt;
-  assign bank_evt[8]  = i_span_evt.rx_err;
-  assign bank_evt[9]  = i_span_evt.runt;
-  assign bank_evt[10] = i_span_evt.giant;
-  assign bank_evt[11] = i_span_evt.mac_ctrl;
-  assign bank_evt[12] = i_l2s_evt.accept;
-  assign bank_evt[13] = i_l2s_evt.lossy_drop;
-  assign bank_evt[14] = i_l2s_evt.overrun_drop;
-  assign bank_evt[15] = i_s2l_evt.accept;
-  assign bank_evt[16] = i_s2l_evt.lossy_drop;
-  assign bank_evt[17] = i_s2l_evt.overrun_drop;
-  assign bank_evt[18] = i_s2l_evt.spilled;
-  assign bank_evt[19] = i_spill_evt.refilled;
-  assign bank_evt[20] = i_spill_evt.hbm_err;
-  assign bank_evt[21] = i_spill_evt.lost;
-  assign bank_evt[22] = i_spill_evt.seg_drop;
+  // COUNTER EVENTS
+  function automatic logic [NUM_CLASSES-1:0] class_hit(input logic valid, input logic [CLASS_W-1:0] cls);
+    return valid ? (NUM_CLASSES'(1) << cls) : '0;
+  endfunction
+
+  always_comb begin
+    evt_hit   = '0;
+    evt_bytes = '0;
+
+    // port blocks
+    evt_hit[BASE_LOCAL+KIND_RX_FRAMES] = class_hit(i_local_evt.rx_frame.valid, i_local_evt.rx_frame.cls);
+    evt_hit[BASE_LOCAL+KIND_RX_BYTES]  = class_hit(i_local_evt.rx_frame.valid, i_local_evt.rx_frame.cls);
+    evt_hit[BASE_LOCAL+KIND_TX_FRAMES] = class_hit(i_ltx_evt.valid, i_ltx_evt.cls);
+    evt_hit[BASE_LOCAL+KIND_TX_BYTES]  = class_hit(i_ltx_evt.valid, i_ltx_evt.cls);
+    evt_hit[BASE_LOCAL+KIND_RX_ERR]    = class_hit(i_local_evt.rx_err.valid, i_local_evt.rx_err.cls);
+    evt_hit[BASE_LOCAL+KIND_RUNT]      = class_hit(i_local_evt.runt.valid, i_local_evt.runt.cls);
+    evt_hit[BASE_LOCAL+KIND_GIANT]     = class_hit(i_local_evt.giant.valid, i_local_evt.giant.cls);
+    evt_hit[BASE_LOCAL+KIND_MAC_CTRL]  = class_hit(i_local_evt.mac_ctrl.valid, i_local_evt.mac_ctrl.cls);
+    evt_hit[BASE_LOCAL+KIND_PFC_RX]    = i_local_evt.pfc_valid ? i_local_evt.pfc_class : '0;
+    evt_hit[BASE_LOCAL+KIND_PFC_TX]    = i_local_evt.tx_pfc_valid ? i_local_evt.tx_pfc_class : '0;
+    evt_bytes[BASE_LOCAL+KIND_RX_BYTES] = i_local_evt.rx_frame.bytes;
+    evt_bytes[BASE_LOCAL+KIND_TX_BYTES] = i_ltx_evt.bytes;
+
+    evt_hit[BASE_SPAN+KIND_RX_FRAMES] = class_hit(i_span_evt.rx_frame.valid, i_span_evt.rx_frame.cls);
+    evt_hit[BASE_SPAN+KIND_RX_BYTES]  = class_hit(i_span_evt.rx_frame.valid, i_span_evt.rx_frame.cls);
+    evt_hit[BASE_SPAN+KIND_TX_FRAMES] = class_hit(i_stx_evt.valid, i_stx_evt.cls);
+    evt_hit[BASE_SPAN+KIND_TX_BYTES]  = class_hit(i_stx_evt.valid, i_stx_evt.cls);
+    evt_hit[BASE_SPAN+KIND_RX_ERR]    = class_hit(i_span_evt.rx_err.valid, i_span_evt.rx_err.cls);
+    evt_hit[BASE_SPAN+KIND_RUNT]      = class_hit(i_span_evt.runt.valid, i_span_evt.runt.cls);
+    evt_hit[BASE_SPAN+KIND_GIANT]     = class_hit(i_span_evt.giant.valid, i_span_evt.giant.cls);
+    evt_hit[BASE_SPAN+KIND_MAC_CTRL]  = class_hit(i_span_evt.mac_ctrl.valid, i_span_evt.mac_ctrl.cls);
+    evt_hit[BASE_SPAN+KIND_PFC_RX]    = i_span_evt.pfc_valid ? i_span_evt.pfc_class : '0;
+    evt_hit[BASE_SPAN+KIND_PFC_TX]    = i_span_evt.tx_pfc_valid ? i_span_evt.tx_pfc_class : '0;
+    evt_bytes[BASE_SPAN+KIND_RX_BYTES] = i_span_evt.rx_frame.bytes;
+    evt_bytes[BASE_SPAN+KIND_TX_BYTES] = i_stx_evt.bytes;
+
+    // admission blocks
+    evt_hit[BASE_L2S+KIND_ACCEPT_FRAMES] = class_hit(i_l2s_evt.accept.valid, i_l2s_evt.accept.cls);
+    evt_hit[BASE_L2S+KIND_ACCEPT_BYTES]  = class_hit(i_l2s_evt.accept.valid, i_l2s_evt.accept.cls);
+    evt_hit[BASE_L2S+KIND_LOSSY_DROP]    = class_hit(i_l2s_evt.lossy_drop.valid, i_l2s_evt.lossy_drop.cls);
+    evt_hit[BASE_L2S+KIND_OVERRUN_DROP]  = class_hit(i_l2s_evt.overrun_drop.valid, i_l2s_evt.overrun_drop.cls);
+    evt_bytes[BASE_L2S+KIND_ACCEPT_BYTES] = i_l2s_evt.accept.bytes;
+
+    evt_hit[BASE_S2L+KIND_ACCEPT_FRAMES] = class_hit(i_s2l_evt.accept.valid, i_s2l_evt.accept.cls);
+    evt_hit[BASE_S2L+KIND_ACCEPT_BYTES]  = class_hit(i_s2l_evt.accept.valid, i_s2l_evt.accept.cls);
+    evt_hit[BASE_S2L+KIND_LOSSY_DROP]    = class_hit(i_s2l_evt.lossy_drop.valid, i_s2l_evt.lossy_drop.cls);
+    evt_hit[BASE_S2L+KIND_OVERRUN_DROP]  = class_hit(i_s2l_evt.overrun_drop.valid, i_s2l_evt.overrun_drop.cls);
+    evt_hit[BASE_S2L+KIND_SPILL_FRAMES]  = class_hit(i_s2l_evt.spilled.valid, i_s2l_evt.spilled.cls);
+    evt_hit[BASE_S2L+KIND_SPILL_BYTES]   = class_hit(i_s2l_evt.spilled.valid, i_s2l_evt.spilled.cls);
+    evt_bytes[BASE_S2L+KIND_ACCEPT_BYTES] = i_s2l_evt.accept.bytes;
+    evt_bytes[BASE_S2L+KIND_SPILL_BYTES]  = i_s2l_evt.spilled.bytes;
+
+    // deep path
+    evt_hit[BASE_DEEP+KIND_REFILL_FRAMES] = class_hit(i_spill_evt.refilled.valid, i_spill_evt.refilled.cls);
+    evt_hit[BASE_DEEP+KIND_REFILL_BYTES]  = class_hit(i_spill_evt.refilled.valid, i_spill_evt.refilled.cls);
+    evt_hit[BASE_DEEP+KIND_HBM_ERR]       = class_hit(i_spill_evt.hbm_err.valid, i_spill_evt.hbm_err.cls);
+    evt_hit[BASE_DEEP+KIND_HBM_LOST]      = class_hit(i_spill_evt.lost.valid, i_spill_evt.lost.cls);
+    evt_hit[BASE_DEEP+KIND_SEG_DROP]      = class_hit(i_spill_evt.seg_drop.valid, i_spill_evt.seg_drop.cls);
+    evt_hit[BASE_HBM_RESP][0]             = i_spill_evt.wr_err;
+    evt_hit[BASE_HBM_RESP][1]             = i_spill_evt.rd_err;
+    evt_bytes[BASE_DEEP+KIND_REFILL_BYTES] = i_spill_evt.refilled.bytes;
+  end
+
   assign l2s_spilled_unused = |i_l2s_evt.spilled;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    if (BANK_BYTES_ID[bank] != NO_ID) begin : g_frames_bytes
-      gtm_regs_cnt #(
-        .ENTRIES (NUM_CLASSES),
-        .FIELDS  (2),
-        .INC_W   (LEN_W)
-      ) u_cnt (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_evt_valid (bank_evt[bank].valid),
-        .i_evt_entry (bank_evt[bank].cls),
-        .i_evt_inc   ({bank_evt[bank].bytes, LEN_W'(1)}),
-        .i_clear     (bank_clear[bank]),
-        .i_rd_en     (bank_rd_en[bank]),
-        .i_rd_entry  (cnt_class),
-        .o_rd_count  (bank_count[bank])
-      );
-    end else begin : g_frames
-      logic [NUM_CLASSES-1:0][0:0] frames_clear;
-      logic [COUNT_W-1:0]          frames_count;
+  // COUNTER MAP CHECK
+  // Every counter address of the map must decode to its own slot.
+  localparam int MAP_COUNTERS = 37;
+  localparam gtm_addr_t MAP_ADDR[MAP_COUNTERS] = '{
+    ADDR_LOCAL_RX_FRAMES, ADDR_LOCAL_RX_BYTES, ADDR_LOCAL_TX_FRAMES, ADDR_LOCAL_TX_BYTES,
+    ADDR_LOCAL_RX_ERR, ADDR_LOCAL_RUNT, ADDR_LOCAL_GIANT, ADDR_LOCAL_MAC_CTRL,
+    ADDR_LOCAL_PFC_RX, ADDR_LOCAL_PFC_TX,
+    ADDR_SPAN_RX_FRAMES, ADDR_SPAN_RX_BYTES, ADDR_SPAN_TX_FRAMES, ADDR_SPAN_TX_BYTES,
+    ADDR_SPAN_RX_ERR, ADDR_SPAN_RUNT, ADDR_SPAN_GIANT, ADDR_SPAN_MAC_CTRL,
+    ADDR_SPAN_PFC_RX, ADDR_SPAN_PFC_TX,
+    ADDR_L2S_ACCEPT_FRAMES, ADDR_L2S_ACCEPT_BYTES, ADDR_L2S_LOSSY_DROP, ADDR_L2S_OVERRUN_DROP,
+    ADDR_S2L_ACCEPT_FRAMES, ADDR_S2L_ACCEPT_BYTES, ADDR_S2L_LOSSY_DROP, ADDR_S2L_OVERRUN_DROP,
+    ADDR_S2L_SPILL_FRAMES, ADDR_S2L_SPILL_BYTES,
+    ADDR_REFILL_FRAMES, ADDR_REFILL_BYTES, ADDR_HBM_ERR_FRAMES, ADDR_HBM_LOST_FRAMES,
+    ADDR_SEG_DROP_FRAMES, ADDR_HBM_WR_RESP_ERR, ADDR_HBM_RD_RESP_ERR
+  };
+  localparam int MAP_SLOT[MAP_COUNTERS] = '{
+    8 * (BASE_LOCAL + KIND_RX_FRAMES), 8 * (BASE_LOCAL + KIND_RX_BYTES),
+    8 * (BASE_LOCAL + KIND_TX_FRAMES), 8 * (BASE_LOCAL + KIND_TX_BYTES),
+    8 * (BASE_LOCAL + KIND_RX_ERR), 8 * (BASE_LOCAL + KIND_RUNT),
+    8 * (BASE_LOCAL + KIND_GIANT), 8 * (BASE_LOCAL + KIND_MAC_CTRL),
+    8 * (BASE_LOCAL + KIND_PFC_RX), 8 * (BASE_LOCAL + KIND_PFC_TX),
+    8 * (BASE_SPAN + KIND_RX_FRAMES), 8 * (BASE_SPAN + KIND_RX_BYTES),
+    8 * (BASE_SPAN + KIND_TX_FRAMES), 8 * (BASE_SPAN + KIND_TX_BYTES),
+    8 * (BASE_SPAN + KIND_RX_ERR), 8 * (BASE_SPAN + KIND_RUNT),
+    8 * (BASE_SPAN + KIND_GIANT), 8 * (BASE_SPAN + KIND_MAC_CTRL),
+    8 * (BASE_SPAN + KIND_PFC_RX), 8 * (BASE_SPAN + KIND_PFC_TX),
+    8 * (BASE_L2S + KIND_ACCEPT_FRAMES), 8 * (BASE_L2S + KIND_ACCEPT_BYTES),
+    8 * (BASE_L2S + KIND_LOSSY_DROP), 8 * (BASE_L2S + KIND_OVERRUN_DROP),
+    8 * (BASE_S2L + KIND_ACCEPT_FRAMES), 8 * (BASE_S2L + KIND_ACCEPT_BYTES),
+    8 * (BASE_S2L + KIND_LOSSY_DROP), 8 * (BASE_S2L + KIND_OVERRUN_DROP),
+    8 * (BASE_S2L + KIND_SPILL_FRAMES), 8 * (BASE_S2L + KIND_SPILL_BYTES),
+    8 * (BASE_DEEP + KIND_REFILL_FRAMES), 8 * (BASE_DEEP + KIND_REFILL_BYTES),
+    8 * (BASE_DEEP + KIND_HBM_ERR), 8 * (BASE_DEEP + KIND_HBM_LOST),
+    8 * (BASE_DEEP + KIND_SEG_DROP), 8 * BASE_HBM_RESP, 8 * BASE_HBM_RESP + 1
+  };
 
-      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_clear
-        assign frames_clear[c] = bank_clear[bank][c][0];
-      end
-
-      gtm_regs_cnt #(
-        .ENTRIES (NUM_CLASSES),
-        .FIELDS  (1),
-        .INC_W   (1)
-      ) u_cnt (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_evt_valid (bank_evt[bank].valid),
-        .i_evt_entry (bank_evt[bank].cls),
-        .i_evt_inc   (1'b1),
-        .i_clear     (frames_clear),
-        .i_rd_en     (bank_rd_en[bank]),
-        .i_rd_entry  (cnt_class),
-        .o_rd_count  (frames_count)
-      );
-
-      assign bank_count[bank][0] = frames_count;
-      assign bank_count[bank][1] = '0;
+  for (genvar i = 0; i < MAP_COUNTERS; i++) begin : g_map_check
+    localparam cnt_decode_t DECODED = cnt_decode(MAP_ADDR[i][APB_ADDR_W-1:CNT_CLASS_LSB]);
+    if (!DECODED.hit || int'(DECODED.slot) != MAP_SLOT[i]) begin : g_error
+      $error("counter at %h decodes to slot %0d", MAP_ADDR[i], DECODED.slot);
     end
   end
 
-  // FLOP COUNTERS
-  // PFC counters take up to eight events from one frame in a cycle, so they
-  // are flops rather than a bank.
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      flop_inc[0*NUM_CLASSES+c] = i_local_evt.pfc_valid && i_local_evt.pfc_class[c];
-      flop_inc[1*NUM_CLASSES+c] = i_local_evt.tx_pfc_valid && i_local_evt.tx_pfc_class[c];
-      flop_inc[2*NUM_CLASSES+c] = i_span_evt.pfc_valid && i_span_evt.pfc_class[c];
-      flop_inc[3*NUM_CLASSES+c] = i_span_evt.tx_pfc_valid && i_span_evt.tx_pfc_class[c];
-    end
-    flop_inc[WR_RESP_IDX] = i_spill_evt.wr_err;
-    flop_inc[RD_RESP_IDX] = i_spill_evt.rd_err;
-    for (int idx = 0; idx < FLOP_COUNTERS; idx++) begin
-      flop_count_nxt[idx] = (flop_clear[idx] ? '0 : flop_count_r[idx]) + COUNT_W'(flop_inc[idx]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flop_count_r <= '0;
-    end else begin
-      for (int idx = 0; idx < FLOP_COUNTERS; idx++) begin
-        if (flop_inc[idx] || flop_clear[idx]) begin
-          flop_count_r[idx] <= flop_count_nxt[idx];
-        end
-      end
-    end
-  end
+  // COUNTER STORE
+  gtm_regs_cnt u_cnt (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_evt_hit   (evt_hit),
+    .i_evt_bytes (evt_bytes),
+    .i_req_valid (cnt_read || cnt_write),
+    .i_req_clear (i_pwrite),
+    .i_req_slot  (cnt_dec.slot),
+    .i_clear_all (clear_all),
+    .o_rd_valid  (cnt_rd_valid),
+    .o_rd_count  (cnt_rd_count)
+  );
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -465,9 +360,21 @@ module gtm_regs
 
   property p_one_wait_state;
     @(posedge i_clk) disable iff (!i_rst_n)
-      access && !o_pready |=> o_pready;
+      first && !cnt_read |=> o_pready;
   endproperty
   a_one_wait_state: assert property (p_one_wait_state);
+
+  property p_counter_read_waits;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      cnt_read |=> !o_pready ##(CNT_READ_WAITS - 1) o_pready;
+  endproperty
+  a_counter_read_waits: assert property (p_counter_read_waits);
+
+  property p_count_only_for_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      cnt_rd_valid |-> access && !i_pwrite && cnt_hit;
+  endproperty
+  a_count_only_for_read: assert property (p_count_only_for_read);
 
   property p_error_with_ready;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -518,6 +425,12 @@ module gtm_regs
       |irq_set |=> (irq_status_r & $past(irq_set)) == $past(irq_set);
   endproperty
   a_cause_sets_status: assert property (p_cause_sets_status);
+
+  property p_counter_ready_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      cnt_read |=> !o_pready ##1 !o_pready;
+  endproperty
+  a_counter_ready_once: assert property (p_counter_ready_once);
 
   property p_one_decode;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -1,160 +1,265 @@
-// Bank of 64-bit event counters in a register file with a read-modify-write pipeline.
+// Counter store: 64-bit counts in one register file, folded from narrow per-counter deltas.
 module gtm_regs_cnt
   import gtm_pkg::*;
-#(
-  parameter int  ENTRIES = NUM_CLASSES,
-  parameter int  FIELDS = 1,     // counters per entry, updated by one event
-  parameter int  INC_W = LEN_W,  // width of one field's increment
-  localparam int ENTRY_W = $clog2(ENTRIES),
-  localparam int COUNT_W = 64
-) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+  import gtm_regs_pkg::*;
+(
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
 
   // EVENTS
-  input  logic                                 i_evt_valid,
-  input  logic [ENTRY_W-1:0]                   i_evt_entry,
-  input  logic [FIELDS-1:0][INC_W-1:0]         i_evt_inc,
+  input  logic [CNT_KINDS-1:0][NUM_CLASSES-1:0]    i_evt_hit,
+  input  logic [CNT_KINDS-1:0][LEN_W-1:0]          i_evt_bytes,  // byte kinds only
 
-  // CLEAR
-  input  logic [ENTRIES-1:0][FIELDS-1:0]       i_clear,
+  // REGISTER ACCESS, in the first access cycle
+  input  logic                                     i_req_valid,
+  input  logic                                     i_req_clear,  // else a read
+  input  logic [CNT_SLOT_W-1:0]                    i_req_slot,
+  input  logic                                     i_clear_all,
 
-  // REGISTER READ, data a cycle after the request
-  input  logic                                 i_rd_en,
-  input  logic [ENTRY_W-1:0]                   i_rd_entry,
-  output logic [FIELDS-1:0][COUNT_W-1:0]       o_rd_count
+  // READ RESULT, CNT_READ_LAT cycles after the request
+  output logic                                     o_rd_valid,
+  output logic [CNT_COUNT_W-1:0]                   o_rd_count
 );
 
-  localparam int WORD_W = FIELDS * COUNT_W;
+  // The sweep visits every slot once in CNT_SLOTS cycles that register
+  // accesses leave free. An access takes at most one cycle in three, so a
+  // delta never collects more than SWEEP_CYCLES cycles of events.
+  localparam int SWEEP_CYCLES = (CNT_SLOTS * 3 + 1) / 2;
+  localparam int FRAMES_DELTA_W = $clog2(SWEEP_CYCLES + 1);
+  localparam int BYTES_DELTA_W = $clog2(SWEEP_CYCLES * MAX_FRAME_BYTES + 1);
+  localparam int DELTA_W = BYTES_DELTA_W;
 
-  typedef logic [FIELDS-1:0][COUNT_W-1:0] count_word_t;
+  typedef logic [CNT_SLOT_W-1:0]  slot_t;
+  typedef logic [CNT_COUNT_W-1:0] count_t;
+  typedef logic [DELTA_W-1:0]     delta_t;
 
-  // S1: the RAM word of the event read in S0 is available
-  logic                               s1_valid_r;
-  logic [ENTRY_W-1:0]                 s1_entry_r;
-  logic [FIELDS-1:0][INC_W-1:0]       s1_inc_r;
-  logic [FIELDS-1:0]                  s1_stored_ok_r;  // RAM word holds a live count
-  logic                               s1_from_s2_r;
-  logic                               s1_from_s3_r;
-  count_word_t                        s1_stored;
-  count_word_t                        s1_base;
+  // ISSUE
+  slot_t                            take_slot;
+  logic                             take_en;
+  delta_t                           take_delta;
+  logic                             sweep_issue;
+  logic                             issue_valid;
+  logic                             issue_read_ram;
+  slot_t                            sweep_r;
+  logic [CNT_SLOTS-1:0]             take;
+  delta_t [CNT_SLOTS-1:0]           delta;
 
-  // S2: the new count is written back
-  logic                               s2_valid_r;
-  logic [ENTRY_W-1:0]                 s2_entry_r;
-  count_word_t                        s2_count_r;
-  count_word_t                        s2_count_nxt;
+  // F1: RAM read in flight
+  logic                             f1_valid_r;
+  logic                             f1_apb_r;
+  logic                             f1_zero_r;
+  slot_t                            f1_slot_r;
+  delta_t                           f1_delta_r;
+  logic                             f1_live_r;
+  count_t                           ram_rdata;
 
-  // S3: the word written in the previous cycle, which a read in S0 missed
-  count_word_t                        s3_count_r;
-  count_word_t                        s3_count_nxt;
+  // F2: add
+  logic                             f2_valid_r;
+  logic                             f2_apb_r;
+  logic                             f2_zero_r;
+  slot_t                            f2_slot_r;
+  delta_t                           f2_delta_r;
+  logic                             f2_live_r;
+  count_t                           f2_word_r;
+  logic                             f2_from_f3_r;  // newest count is the one being written
+  logic                             f2_from_w1_r;  // written last cycle
+  logic                             f2_from_w2_r;  // written in the cycle of the RAM read
+  count_t                           f2_base;
+  count_t                           f3_sum_nxt;
 
-  logic [ENTRIES-1:0][FIELDS-1:0]     live_r;
-  logic [ENTRIES-1:0][FIELDS-1:0]     live_nxt;
-  logic [FIELDS-1:0]                  rd_ok_r;
-  count_word_t                        rd_stored;
+  // F3: write back, and the two words written before it
+  logic                             f3_valid_r;
+  logic                             f3_apb_r;
+  slot_t                            f3_slot_r;
+  count_t                           f3_sum_r;
+  logic                             w1_valid_r;
+  slot_t                            w1_slot_r;
+  count_t                           w1_sum_r;
+  count_t                           w2_sum_r;
 
-  // UPDATE COPY
-  gtm_rf_1r1w #(
-    .DEPTH (ENTRIES),
-    .WIDTH (WORD_W)
-  ) u_update_rf (
-    .i_clk   (i_clk),
-    .i_we    (s2_valid_r),
-    .i_waddr (s2_entry_r),
-    .i_wdata (s2_count_r),
-    .i_re    (i_evt_valid),
-    .i_raddr (i_evt_entry),
-    .o_rdata (s1_stored)
-  );
+  // A slot whose bit is clear reads as zero whatever its RAM word holds.
+  logic [CNT_SLOTS-1:0]             live_r;
+  logic [CNT_SLOTS-1:0]             live_nxt;
 
-  // READ COPY
-  // A second copy written with the same words serves register reads, so
-  // a read never competes with an event for the update copy's read port.
-  gtm_rf_1r1w #(
-    .DEPTH (ENTRIES),
-    .WIDTH (WORD_W)
-  ) u_read_rf (
-    .i_clk   (i_clk),
-    .i_we    (s2_valid_r),
-    .i_waddr (s2_entry_r),
-    .i_wdata (s2_count_r),
-    .i_re    (i_rd_en),
-    .i_raddr (i_rd_entry),
-    .o_rdata (rd_stored)
-  );
+  // ISSUE SLOT
+  // A register access wins the slot. A clear of every counter takes no slot,
+  // so that no delta from before the clear enters the pipeline.
+  assign take_slot      = i_req_valid ? i_req_slot : sweep_r;
+  assign take_en        = !i_clear_all;
+  assign take_delta     = delta[take_slot];
+  assign sweep_issue    = !i_req_valid && !i_clear_all && (take_delta != '0);
+  assign issue_valid    = i_req_valid || sweep_issue;
+  assign issue_read_ram = sweep_issue || (i_req_valid && !i_req_clear);
 
-  // S0 TO S1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r   <= 1'b0;
-      s1_from_s2_r <= 1'b0;
-      s1_from_s3_r <= 1'b0;
-    end else begin
-      s1_valid_r   <= i_evt_valid;
-      s1_from_s2_r <= i_evt_valid && s1_valid_r && (s1_entry_r == i_evt_entry);
-      s1_from_s3_r <= i_evt_valid && s2_valid_r && (s2_entry_r == i_evt_entry);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_evt_valid) begin
-      s1_entry_r     <= i_evt_entry;
-      s1_inc_r       <= i_evt_inc;
-      s1_stored_ok_r <= live_r[i_evt_entry] & ~i_clear[i_evt_entry];
-    end
-  end
-
-  // S1 ADD
-  // The newest copy of the count wins: the word being written (S2), then the
-  // word written last cycle (S3), then the RAM. A clear in this cycle zeroes
-  // the fields of older events still in the pipeline.
   always_comb begin
-    for (int field = 0; field < FIELDS; field++) begin
-      if (s1_from_s2_r) begin
-        s1_base[field] = s2_count_r[field];
-      end else if (s1_from_s3_r) begin
-        s1_base[field] = s3_count_r[field];
-      end else if (s1_stored_ok_r[field]) begin
-        s1_base[field] = s1_stored[field];
-      end else begin
-        s1_base[field] = '0;
-      end
-      s2_count_nxt[field] = i_clear[s1_entry_r][field] ? '0
-                            : s1_base[field] + COUNT_W'(s1_inc_r[field]);
-      s3_count_nxt[field] = i_clear[s2_entry_r][field] ? '0 : s2_count_r[field];
-    end
+    take = '0;
+    take[take_slot] = take_en;
   end
 
-  // S2 AND S3
-  // S3 keeps only the count. Whether an event needs it was decided in S0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
+      sweep_r <= '0;
+    end else if (!i_req_valid && !i_clear_all) begin
+      sweep_r <= (sweep_r == slot_t'(CNT_SLOTS - 1)) ? '0 : sweep_r + 1'b1;
+    end
+  end
+
+  // DELTAS
+  // Taking a slot restarts its delta from the events of that cycle, which the
+  // taken count does not include.
+  for (genvar slot = 0; slot < CNT_SLOTS; slot++) begin : g_delta
+    localparam int KIND = slot / NUM_CLASSES;
+    localparam int CLS = slot % NUM_CLASSES;
+
+    if (KIND == BASE_HBM_RESP && CLS >= HBM_RESP_CLASSES) begin : g_none
+      assign delta[slot] = '0;
+    end else if (CNT_BYTE_KINDS[KIND]) begin : g_bytes
+      logic [BYTES_DELTA_W-1:0] inc;
+      logic [BYTES_DELTA_W-1:0] delta_r;
+
+      assign inc = i_evt_hit[KIND][CLS] ? BYTES_DELTA_W'(i_evt_bytes[KIND]) : '0;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          delta_r <= '0;
+        end else if (take[slot] || i_clear_all) begin
+          delta_r <= inc;
+        end else if (i_evt_hit[KIND][CLS]) begin
+          delta_r <= delta_r + inc;
+        end
+      end
+
+      assign delta[slot] = DELTA_W'(delta_r);
+    end else begin : g_frames
+      logic [FRAMES_DELTA_W-1:0] delta_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          delta_r <= '0;
+        end else if (take[slot] || i_clear_all) begin
+          delta_r <= FRAMES_DELTA_W'(i_evt_hit[KIND][CLS]);
+        end else if (i_evt_hit[KIND][CLS]) begin
+          delta_r <= delta_r + 1'b1;
+        end
+      end
+
+      assign delta[slot] = DELTA_W'(delta_r);
+    end
+  end
+
+  // COUNTER RAM
+  gtm_rf_1r1w #(
+    .DEPTH (CNT_SLOTS),
+    .WIDTH (CNT_COUNT_W)
+  ) u_rf (
+    .i_clk   (i_clk),
+    .i_we    (f3_valid_r),
+    .i_waddr (f3_slot_r),
+    .i_wdata (f3_sum_r),
+    .i_re    (issue_read_ram),
+    .i_raddr (take_slot),
+    .o_rdata (ram_rdata)
+  );
+
+  // F1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      f1_valid_r <= issue_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_entry_r <= s1_entry_r;
-      s2_count_r <= s2_count_nxt;
-    end
-    if (s2_valid_r) begin
-      s3_count_r <= s3_count_nxt;
+    if (issue_valid) begin
+      f1_apb_r   <= i_req_valid && !i_req_clear;
+      f1_zero_r  <= i_req_valid && i_req_clear;
+      f1_slot_r  <= take_slot;
+      f1_delta_r <= take_delta;
+      f1_live_r  <= live_r[take_slot];
     end
   end
+
+  // F2
+  // The RAM read in F0 misses the three words written from that cycle on, so
+  // a match with any of them is found here, a cycle ahead of the add.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f2_valid_r <= 1'b0;
+    end else begin
+      f2_valid_r <= f1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f1_valid_r) begin
+      f2_apb_r     <= f1_apb_r;
+      f2_zero_r    <= f1_zero_r || i_clear_all;
+      f2_slot_r    <= f1_slot_r;
+      f2_delta_r   <= f1_delta_r;
+      f2_live_r    <= f1_live_r;
+      f2_word_r    <= ram_rdata;
+      f2_from_f3_r <= f2_valid_r && (f2_slot_r == f1_slot_r);
+      f2_from_w1_r <= f3_valid_r && (f3_slot_r == f1_slot_r);
+      f2_from_w2_r <= w1_valid_r && (w1_slot_r == f1_slot_r);
+    end
+  end
+
+  always_comb begin
+    if (f2_from_f3_r) begin
+      f2_base = f3_sum_r;
+    end else if (f2_from_w1_r) begin
+      f2_base = w1_sum_r;
+    end else if (f2_from_w2_r) begin
+      f2_base = w2_sum_r;
+    end else if (f2_live_r) begin
+      f2_base = f2_word_r;
+    end else begin
+      f2_base = '0;
+    end
+    f3_sum_nxt = (f2_zero_r || i_clear_all) ? '0 : f2_base + CNT_COUNT_W'(f2_delta_r);
+  end
+
+  // F3 AND WRITTEN WORDS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f3_valid_r <= 1'b0;
+      w1_valid_r <= 1'b0;
+    end else begin
+      f3_valid_r <= f2_valid_r;
+      w1_valid_r <= f3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f2_valid_r) begin
+      f3_apb_r  <= f2_apb_r;
+      f3_slot_r <= f2_slot_r;
+      f3_sum_r  <= f3_sum_nxt;
+    end
+    if (f3_valid_r) begin
+      w1_slot_r <= f3_slot_r;
+      w1_sum_r  <= f3_sum_r;
+    end
+    if (w1_valid_r) begin
+      w2_sum_r <= w1_sum_r;
+    end
+  end
+
+  assign o_rd_valid = f3_valid_r && f3_apb_r;
+  assign o_rd_count = f3_sum_r;
 
   // LIVE BITS
-  // A counter whose bit is clear reads as zero, whatever its RAM word holds.
-  // Reset and clears act on these flops only, so no RAM sweep is needed.
+  // A write in the cycle of a clear of every counter still carries an old
+  // count, so the clear wins.
   always_comb begin
     live_nxt = live_r;
-    if (s2_valid_r) begin
-      live_nxt[s2_entry_r] = '1;
+    if (f3_valid_r) begin
+      live_nxt[f3_slot_r] = 1'b1;
     end
-    live_nxt &= ~i_clear;
+    if (i_clear_all) begin
+      live_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -165,84 +270,100 @@ module gtm_regs_cnt
     end
   end
 
-  // REGISTER READ
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_ok_r <= '0;
-    end else if (i_rd_en) begin
-      rd_ok_r <= live_r[i_rd_entry];
-    end
-  end
-
-  always_comb begin
-    for (int field = 0; field < FIELDS; field++) begin
-      o_rd_count[field] = rd_ok_r[field] ? rd_stored[field] : '0;
-    end
-  end
-
 `ifndef SYNTHESIS
   // REFERENCE COUNTS
-  // model_r counts every event directly. committed is what the RAM and the
-  // live bits hold. Once the pipeline is empty the two must agree.
-  count_word_t model_r[ENTRIES];
-  count_word_t written_r[ENTRIES];
-  count_word_t committed[ENTRIES];
+  // model_r counts every event directly. Each operation carries the model's
+  // count from its issue cycle and must write exactly that.
+  count_t model_r[CNT_SLOTS];
+  count_t f1_expect_r;
+  count_t f2_expect_r;
+  count_t f3_expect_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        model_r[entry] <= '0;
+      for (int slot = 0; slot < CNT_SLOTS; slot++) begin
+        model_r[slot] <= '0;
       end
     end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        for (int field = 0; field < FIELDS; field++) begin
-          model_r[entry][field] <= (i_clear[entry][field] ? '0 : model_r[entry][field])
-              + ((i_evt_valid && (i_evt_entry == ENTRY_W'(entry)))
-                 ? COUNT_W'(i_evt_inc[field]) : '0);
+      for (int slot = 0; slot < CNT_SLOTS; slot++) begin
+        automatic int     kind = slot / NUM_CLASSES;
+        automatic count_t inc = '0;
+        if (i_evt_hit[kind][slot%NUM_CLASSES]) begin
+          inc = CNT_BYTE_KINDS[kind] ? CNT_COUNT_W'(i_evt_bytes[kind]) : CNT_COUNT_W'(1);
+        end
+        if (i_clear_all || (i_req_valid && i_req_clear && (i_req_slot == slot_t'(slot)))) begin
+          model_r[slot] <= inc;
+        end else begin
+          model_r[slot] <= model_r[slot] + inc;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      written_r[s2_entry_r] <= s2_count_r;
+    if (issue_valid) begin
+      f1_expect_r <= (i_req_valid && i_req_clear) ? '0 : model_r[take_slot];
     end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      for (int field = 0; field < FIELDS; field++) begin
-        committed[entry][field] = live_r[entry][field] ? written_r[entry][field] : '0;
-      end
+    if (f1_valid_r) begin
+      f2_expect_r <= i_clear_all ? '0 : f1_expect_r;
+    end
+    if (f2_valid_r) begin
+      f3_expect_r <= i_clear_all ? '0 : f2_expect_r;
     end
   end
 
   // ASSERTIONS
+  property p_write_matches_model;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      f3_valid_r |-> f3_sum_r == f3_expect_r;
+  endproperty
+  a_write_matches_model: assert property (p_write_matches_model);
+
   property p_event_known;
     @(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown(i_evt_valid) && (!i_evt_valid || !$isunknown({i_evt_entry, i_evt_inc}));
+      !$isunknown(i_evt_hit);
   endproperty
   a_event_known: assert property (p_event_known);
 
-  property p_forward_one_source;
+  property p_request_known;
     @(posedge i_clk) disable iff (!i_rst_n)
-      s1_from_s2_r || s1_from_s3_r |-> s1_valid_r;
+      !$isunknown({i_req_valid, i_clear_all})
+      && (!i_req_valid || !$isunknown({i_req_clear, i_req_slot}));
   endproperty
-  a_forward_one_source: assert property (p_forward_one_source);
+  a_request_known: assert property (p_request_known);
 
-  property p_write_follows_event;
+  property p_request_mapped;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_evt_valid |=> ##1 s2_valid_r;
+      i_req_valid |-> (i_req_slot < slot_t'(CNT_SLOTS)) && !i_clear_all;
   endproperty
-  a_write_follows_event: assert property (p_write_follows_event);
+  a_request_mapped: assert property (p_request_mapped);
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_check
-    property p_count_matches_model;
+  // Register accesses must leave the sweep two cycles in three.
+  property p_request_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid || i_clear_all |=> !i_req_valid && !i_clear_all ##1 !i_req_valid && !i_clear_all;
+  endproperty
+  a_request_spacing: assert property (p_request_spacing);
+
+  property p_read_latency;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && !i_req_clear |-> ##CNT_READ_LAT o_rd_valid;
+  endproperty
+  a_read_latency: assert property (p_read_latency);
+
+  for (genvar slot = 0; slot < CNT_SLOTS; slot++) begin : g_check
+    localparam int KIND = slot / NUM_CLASSES;
+    localparam int WIDTH = CNT_BYTE_KINDS[KIND] ? BYTES_DELTA_W : FRAMES_DELTA_W;
+
+    // A delta never wraps between two folds of its slot
+    property p_delta_no_wrap;
       @(posedge i_clk) disable iff (!i_rst_n)
-        !s1_valid_r && !s2_valid_r |-> committed[entry] == model_r[entry];
+        !take[slot] && !i_clear_all && i_evt_hit[KIND][slot % NUM_CLASSES]
+        |-> (DELTA_W + 1)'(delta[slot])
+            + (CNT_BYTE_KINDS[KIND] ? (DELTA_W + 1)'(i_evt_bytes[KIND]) : (DELTA_W + 1)'(1))
+            < (DELTA_W + 1)'(1) << WIDTH;
     endproperty
-    a_count_matches_model: assert property (p_count_matches_model);
+    a_delta_no_wrap: assert property (p_delta_no_wrap);
   end
 `endif
 

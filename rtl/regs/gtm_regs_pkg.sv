@@ -69,23 +69,80 @@ package gtm_regs_pkg;
 
   // COUNTERS
   // A counter address is {group, block, kind, class, high word, 2'b00}.
-  // Group 1 holds blocks 0 to 3 and group 2 holds block 0 only, which is
-  // counted as block 4 (the deep path).
-  localparam int CNT_BLOCK_W = 3;
+  // Group 1 holds the local, span, l2s and s2l blocks and group 2 the deep
+  // path. Every counter has a slot {kind index, class} in the counter RAM.
   localparam int CNT_KIND_W = 4;
-  localparam int CNT_ID_W = CNT_BLOCK_W + CNT_KIND_W;
   localparam int CNT_KEY_LSB = 6;
   localparam int CNT_CLASS_LSB = 3;
   localparam int CNT_HIGH_BIT = 2;
   localparam logic [3:0] CNT_GROUP_PORTS = 4'h1;
   localparam logic [3:0] CNT_GROUP_DEEP = 4'h2;
-  localparam logic [CNT_BLOCK_W-1:0] CNT_BLOCK_DEEP = 3'd4;
+  localparam int CNT_KINDS = 36;
+  localparam int CNT_KIND_INDEX_W = $clog2(CNT_KINDS);
+  localparam int CNT_SLOTS = CNT_KINDS * NUM_CLASSES;
+  localparam int CNT_SLOT_W = CNT_KIND_INDEX_W + CLASS_W;
+  localparam int CNT_COUNT_W = 64;
+  localparam int CNT_READ_LAT = 3;  // request to count in the counter store
+  localparam int CNT_READ_WAITS = CNT_READ_LAT + 1;  // PREADY low cycles of a counter read
+
+  // Kinds within a port block, an admission block and the deep block
+  localparam int KIND_RX_FRAMES = 0;
+  localparam int KIND_RX_BYTES = 1;
+  localparam int KIND_TX_FRAMES = 2;
+  localparam int KIND_TX_BYTES = 3;
+  localparam int KIND_RX_ERR = 4;
+  localparam int KIND_RUNT = 5;
+  localparam int KIND_GIANT = 6;
+  localparam int KIND_MAC_CTRL = 7;
+  localparam int KIND_PFC_RX = 8;
+  localparam int KIND_PFC_TX = 9;
+  localparam int PORT_KINDS = 10;
+  localparam int KIND_ACCEPT_FRAMES = 0;
+  localparam int KIND_ACCEPT_BYTES = 1;
+  localparam int KIND_LOSSY_DROP = 2;
+  localparam int KIND_OVERRUN_DROP = 3;
+  localparam int KIND_SPILL_FRAMES = 4;
+  localparam int KIND_SPILL_BYTES = 5;
+  localparam int L2S_KINDS = 4;
+  localparam int S2L_KINDS = 6;
+  localparam int KIND_REFILL_FRAMES = 0;
+  localparam int KIND_REFILL_BYTES = 1;
+  localparam int KIND_HBM_ERR = 2;
+  localparam int KIND_HBM_LOST = 3;
+  localparam int KIND_SEG_DROP = 4;
+  localparam int DEEP_KINDS = 5;
+  localparam int KIND_HBM_RESP = 5;  // class 0 counts write errors, class 1 read errors
+  localparam int HBM_RESP_CLASSES = 2;
+
+  // First kind index of each block in the counter RAM
+  localparam int BASE_LOCAL = 0;
+  localparam int BASE_SPAN = BASE_LOCAL + PORT_KINDS;
+  localparam int BASE_L2S = BASE_SPAN + PORT_KINDS;
+  localparam int BASE_S2L = BASE_L2S + L2S_KINDS;
+  localparam int BASE_DEEP = BASE_S2L + S2L_KINDS;
+  localparam int BASE_HBM_RESP = BASE_DEEP + DEEP_KINDS;
+
+  // Kind indexes whose counters add client bytes rather than one
+  localparam logic [CNT_KINDS-1:0] CNT_BYTE_KINDS =
+      (CNT_KINDS'(1) << (BASE_LOCAL + KIND_RX_BYTES))
+    | (CNT_KINDS'(1) << (BASE_LOCAL + KIND_TX_BYTES))
+    | (CNT_KINDS'(1) << (BASE_SPAN + KIND_RX_BYTES))
+    | (CNT_KINDS'(1) << (BASE_SPAN + KIND_TX_BYTES))
+    | (CNT_KINDS'(1) << (BASE_L2S + KIND_ACCEPT_BYTES))
+    | (CNT_KINDS'(1) << (BASE_S2L + KIND_ACCEPT_BYTES))
+    | (CNT_KINDS'(1) << (BASE_S2L + KIND_SPILL_BYTES))
+    | (CNT_KINDS'(1) << (BASE_DEEP + KIND_REFILL_BYTES));
 
   typedef struct packed {
     logic [3:0]            group;
     logic [1:0]            block;
     logic [CNT_KIND_W-1:0] kind;
   } cnt_key_t;
+
+  typedef struct packed {
+    logic                  hit;
+    logic [CNT_SLOT_W-1:0] slot;
+  } cnt_decode_t;
 
   localparam gtm_addr_t ADDR_LOCAL_RX_FRAMES = 16'h1000;
   localparam gtm_addr_t ADDR_LOCAL_RX_BYTES = 16'h1040;
@@ -209,11 +266,41 @@ package gtm_regs_pkg;
     return cfg;
   endfunction
 
-  // Counter identity {block, kind} from the address bits above the class
-  function automatic logic [CNT_ID_W-1:0] cnt_id(input cnt_key_t key);
-    logic [CNT_BLOCK_W-1:0] block;
-    block = (key.group == CNT_GROUP_DEEP) ? CNT_BLOCK_DEEP : CNT_BLOCK_W'(key.block);
-    return {block, key.kind};
+  // Counter slot of an address above the high-word bit, with hit clear where no counter is mapped
+  function automatic cnt_decode_t cnt_decode(input logic [APB_ADDR_W-1:CNT_CLASS_LSB] word_addr);
+    cnt_key_t                    key;
+    logic [CLASS_W-1:0]          cls;
+    logic [CNT_KIND_INDEX_W-1:0] base;
+    logic                        hit;
+    key  = word_addr[APB_ADDR_W-1:CNT_KEY_LSB];
+    cls  = word_addr[CNT_CLASS_LSB+:CLASS_W];
+    base = '0;
+    hit  = 1'b0;
+    if (key.group == CNT_GROUP_PORTS) begin
+      unique case (key.block)
+        2'd0: begin
+          hit  = int'(key.kind) < PORT_KINDS;
+          base = CNT_KIND_INDEX_W'(BASE_LOCAL);
+        end
+        2'd1: begin
+          hit  = int'(key.kind) < PORT_KINDS;
+          base = CNT_KIND_INDEX_W'(BASE_SPAN);
+        end
+        2'd2: begin
+          hit  = int'(key.kind) < L2S_KINDS;
+          base = CNT_KIND_INDEX_W'(BASE_L2S);
+        end
+        default: begin
+          hit  = int'(key.kind) < S2L_KINDS;
+          base = CNT_KIND_INDEX_W'(BASE_S2L);
+        end
+      endcase
+    end else if (key.group == CNT_GROUP_DEEP && key.block == 2'd0) begin
+      hit  = (int'(key.kind) < DEEP_KINDS)
+             || (int'(key.kind) == KIND_HBM_RESP && int'(cls) < HBM_RESP_CLASSES);
+      base = CNT_KIND_INDEX_W'(BASE_DEEP);
+    end
+    return '{hit: hit, slot: {base + CNT_KIND_INDEX_W'(key.kind), cls}};
   endfunction
 
   // Write data merged into a register under the byte strobes

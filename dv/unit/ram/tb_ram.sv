@@ -76,6 +76,13 @@ module tb_ram;
     .o_errors()
   );
   gtm_rf_check #(
+    .DEPTH(288),
+    .WIDTH(64)
+  ) u_rf_counters (
+    .i_clk(clk),
+    .o_errors()
+  );
+  gtm_rf_check #(
     .DEPTH(8),
     .WIDTH(128)
   ) u_rf_flops (
@@ -93,7 +100,7 @@ module tb_ram;
     repeat (CYCLES) @(posedge clk);
     errors = u_sp_pool_data.errors + u_sp_pool_link.errors + u_sp_staging.errors
            + u_sp_landing.errors + u_sp_segments.errors + u_sp_odd.errors + u_sp_flops.errors
-           + u_rf_block_store.errors + u_rf_odd.errors + u_rf_flops.errors;
+           + u_rf_block_store.errors + u_rf_odd.errors + u_rf_counters.errors + u_rf_flops.errors;
     if (errors != 0) begin
       $display("TEST FAILED: %0d read mismatches", errors);
     end else if (u_sp_pool_data.checks < CYCLES / 4 || u_rf_block_store.checks < CYCLES / 4) begin

@@ -1,0 +1,5 @@
+rtl/common/gtm_pkg.sv
+rtl/regs/gtm_regs_pkg.sv
+rtl/common/gtm_rf_1r1w.sv
+rtl/regs/gtm_regs_cnt.sv
+dv/unit/regs/tb_regs.sv
