@@ -842,10 +842,21 @@ cycle:
 
 An APB transfer lasts at least three cycles and takes F0 in one of them, so
 the sweep advances in two cycles out of three and returns to every slot within
-432 cycles. A delta therefore never holds more than 432 events, which sets its
-width: 9 bits for frame counts and 22 bits for byte counts (432 frames of
-9,212 bytes).
+432 cycles. A delta therefore never holds more than 432 events, so frame
+deltas are 9 bits wide. Every byte source reports frames that have passed it
+at one 64-byte beat a cycle, so a byte delta holds at most 432 beats plus one
+maximum frame (36,860 bytes) and is 16 bits wide. An assertion checks in every
+simulation that no delta wraps.
+
+The deltas of each kind run on a clock from the clock-gate wrapper, enabled in
+a cycle with an event, a take or a clear of that kind, and in reset.
 
 The register file is not reset and never swept. Reset and ``CNT_CLEAR.all``
 act on the 288 live bits and the deltas only, so no access has to wait after
 either.
+
+The unit testbench (``make unit-regs``) checks this store alone. It drives
+events on every kind, in one test as often as each source allows with frames
+up to the maximum, places reads and clears at the shortest APB spacing, often
+on the slot being folded, and compares every read with its own count of the
+events.

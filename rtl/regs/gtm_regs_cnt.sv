@@ -23,10 +23,12 @@ module gtm_regs_cnt
 
   // The sweep visits every slot once in CNT_SLOTS cycles that register
   // accesses leave free. An access takes at most one cycle in three, so a
-  // delta never collects more than SWEEP_CYCLES cycles of events.
+  // delta never collects more than SWEEP_CYCLES cycles of events. Every byte
+  // source reports frames that passed it at one beat a cycle, so a byte delta
+  // holds at most a beat a cycle plus one maximum frame.
   localparam int SWEEP_CYCLES = (CNT_SLOTS * 3 + 1) / 2;
   localparam int FRAMES_DELTA_W = $clog2(SWEEP_CYCLES + 1);
-  localparam int BYTES_DELTA_W = $clog2(SWEEP_CYCLES * MAX_FRAME_BYTES + 1);
+  localparam int BYTES_DELTA_W = $clog2(SWEEP_CYCLES * BEAT_BYTES + MAX_FRAME_BYTES + 1);
   localparam int DELTA_W = BYTES_DELTA_W;
 
   typedef logic [CNT_SLOT_W-1:0]  slot_t;
@@ -41,7 +43,8 @@ module gtm_regs_cnt
   logic                             issue_valid;
   logic                             issue_read_ram;
   slot_t                            sweep_r;
-  logic [CNT_SLOTS-1:0]             take;
+  logic [CNT_KINDS-1:0]             take_kind;
+  logic [NUM_CLASSES-1:0]           take_class;
   delta_t [CNT_SLOTS-1:0]           delta;
 
   // F1: RAM read in flight
@@ -92,8 +95,10 @@ module gtm_regs_cnt
   assign issue_read_ram = sweep_issue || (i_req_valid && !i_req_clear);
 
   always_comb begin
-    take = '0;
-    take[take_slot] = take_en;
+    take_kind  = '0;
+    take_class = '0;
+    take_kind[take_slot[CNT_SLOT_W-1:CLASS_W]] = take_en;
+    take_class[take_slot[CLASS_W-1:0]]         = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -105,45 +110,52 @@ module gtm_regs_cnt
   end
 
   // DELTAS
-  // Taking a slot restarts its delta from the events of that cycle, which the
-  // taken count does not include.
-  for (genvar slot = 0; slot < CNT_SLOTS; slot++) begin : g_delta
-    localparam int KIND = slot / NUM_CLASSES;
-    localparam int CLS = slot % NUM_CLASSES;
+  // Each kind's deltas run on a clock gated off while the kind has no event,
+  // take or clear. Reset and a clear of every counter restart every delta, so
+  // the clock is enabled for them and reset shares the restart path. Taking a
+  // slot restarts its delta from the events of that cycle, which the taken
+  // count does not include.
+  for (genvar kind = 0; kind < CNT_KINDS; kind++) begin : g_kind
+    localparam int CLASSES = (kind == BASE_HBM_RESP) ? HBM_RESP_CLASSES : NUM_CLASSES;
+    localparam int WIDTH = CNT_BYTE_KINDS[kind] ? BYTES_DELTA_W : FRAMES_DELTA_W;
 
-    if (KIND == BASE_HBM_RESP && CLS >= HBM_RESP_CLASSES) begin : g_none
-      assign delta[slot] = '0;
-    end else if (CNT_BYTE_KINDS[KIND]) begin : g_bytes
-      logic [BYTES_DELTA_W-1:0] inc;
-      logic [BYTES_DELTA_W-1:0] delta_r;
+    logic                   kind_clk;
+    logic                   kind_en;
+    logic                   restart_all;
+    logic [CLASSES-1:0]     hit;
+    logic [WIDTH-1:0]       bytes;
 
-      assign inc = i_evt_hit[KIND][CLS] ? BYTES_DELTA_W'(i_evt_bytes[KIND]) : '0;
+    assign restart_all = !i_rst_n || i_clear_all;
+    assign hit         = i_rst_n ? i_evt_hit[kind][CLASSES-1:0] : '0;
+    assign bytes       = CNT_BYTE_KINDS[kind] ? WIDTH'(i_evt_bytes[kind]) : WIDTH'(1);
+    assign kind_en     = restart_all || take_kind[kind] || (|i_evt_hit[kind]);
 
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          delta_r <= '0;
-        end else if (take[slot] || i_clear_all) begin
-          delta_r <= inc;
-        end else if (i_evt_hit[KIND][CLS]) begin
-          delta_r <= delta_r + inc;
+    gtm_clk_gate u_clk_gate (
+      .i_clk     (i_clk),
+      .i_en      (kind_en),
+      .i_test_en (1'b0),
+      .o_clk     (kind_clk)
+    );
+
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+      if (cls < CLASSES) begin : g_delta
+        logic [WIDTH-1:0] inc;
+        logic [WIDTH-1:0] delta_r;
+
+        assign inc = hit[cls] ? bytes : '0;
+
+        always_ff @(posedge kind_clk) begin
+          if (restart_all || (take_kind[kind] && take_class[cls])) begin
+            delta_r <= inc;
+          end else begin
+            delta_r <= delta_r + inc;
+          end
         end
+
+        assign delta[kind*NUM_CLASSES+cls] = DELTA_W'(delta_r);
+      end else begin : g_none
+        assign delta[kind*NUM_CLASSES+cls] = '0;
       end
-
-      assign delta[slot] = DELTA_W'(delta_r);
-    end else begin : g_frames
-      logic [FRAMES_DELTA_W-1:0] delta_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          delta_r <= '0;
-        end else if (take[slot] || i_clear_all) begin
-          delta_r <= FRAMES_DELTA_W'(i_evt_hit[KIND][CLS]);
-        end else if (i_evt_hit[KIND][CLS]) begin
-          delta_r <= delta_r + 1'b1;
-        end
-      end
-
-      assign delta[slot] = DELTA_W'(delta_r);
     end
   end
 
@@ -358,7 +370,8 @@ module gtm_regs_cnt
     // A delta never wraps between two folds of its slot
     property p_delta_no_wrap;
       @(posedge i_clk) disable iff (!i_rst_n)
-        !take[slot] && !i_clear_all && i_evt_hit[KIND][slot % NUM_CLASSES]
+        !(take_kind[KIND] && take_class[slot%NUM_CLASSES]) && !i_clear_all
+        && i_evt_hit[KIND][slot%NUM_CLASSES]
         |-> (DELTA_W + 1)'(delta[slot])
             + (CNT_BYTE_KINDS[KIND] ? (DELTA_W + 1)'(i_evt_bytes[KIND]) : (DELTA_W + 1)'(1))
             < (DELTA_W + 1)'(1) << WIDTH;

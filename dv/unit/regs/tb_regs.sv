@@ -78,14 +78,21 @@ module tb_regs;
   end
 
   // STIMULUS
-  // Events are driven after each edge. Only mapped kinds and classes fire.
+  // Events are driven after each edge. Only mapped kinds and classes fire. A
+  // byte source carries one beat a cycle, so after a frame of B bytes its next
+  // frame ends ceil(B / 64) cycles later at the earliest.
+  int beats_left[CNT_KINDS];
+
   task automatic drive_events();
     for (int kind = 0; kind < CNT_KINDS; kind++) begin
       evt_bytes[kind] = LEN_W'($urandom_range(max_bytes, MIN_FRAME_BYTES));
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         evt_hit[kind][cls] = 1'b0;
       end
-      if ($urandom_range(99) < event_percent) begin
+      if (beats_left[kind] > 1) begin
+        beats_left[kind]--;
+      end else if ($urandom_range(99) < event_percent) begin
+        if (CNT_BYTE_KINDS[kind]) beats_left[kind] = (int'(evt_bytes[kind]) + BEAT_BYTES - 1) / BEAT_BYTES;
         if (kind == BASE_LOCAL + KIND_PFC_RX || kind == BASE_LOCAL + KIND_PFC_TX
             || kind == BASE_SPAN + KIND_PFC_RX || kind == BASE_SPAN + KIND_PFC_TX) begin
           evt_hit[kind] = NUM_CLASSES'($urandom);
@@ -167,6 +174,7 @@ module tb_regs;
 
   // Every mapped counter is read once at the end, with no events.
   task automatic read_all();
+    repeat (2) @(posedge clk);
     for (int slot = 0; slot < CNT_SLOTS; slot++) begin
       if (!mapped(slot)) continue;
       @(posedge clk);
@@ -185,6 +193,7 @@ module tb_regs;
   endtask
 
   initial begin
+    foreach (beats_left[kind]) beats_left[kind] = 0;
     if (!$value$plusargs("MODE=%s", test)) test = "random";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("CYCLES=%d", cycles));
@@ -192,12 +201,13 @@ module tb_regs;
     case (test)
       "random": ;
       "dense": begin
-        // every kind fires every cycle with maximum frames, and reads are rare
+        // every kind fires as often as its source allows, and requests come
+        // at the shortest APB spacing, so deltas reach their largest values
         event_percent = 100;
         max_bytes = MAX_FRAME_BYTES;
         clear_percent = 0;
         clear_all_percent = 0;
-        idle_max = 400;
+        idle_max = 0;
       end
       "hot": begin
         // requests keep meeting sweep folds and each other on a few slots
