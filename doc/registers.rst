@@ -848,8 +848,10 @@ at one 64-byte beat a cycle, so a byte delta holds at most 432 beats plus one
 maximum frame (36,860 bytes) and is 16 bits wide. An assertion checks in every
 simulation that no delta wraps.
 
-The deltas of each kind run on a clock from the clock-gate wrapper, enabled in
-a cycle with an event, a take or a clear of that kind, and in reset.
+Every delta runs on its own clock from the clock-gate wrapper, enabled in a
+cycle with an event, a take or a clear of its slot, and in reset. A kind whose
+source reports one class a cycle (every kind but the PFC and HBM response
+counters) adds through one adder shared by its classes.
 
 The register file is not reset and never swept. Reset and ``CNT_CLEAR.all``
 act on the 288 live bits and the deltas only, so no access has to wait after

@@ -110,46 +110,64 @@ module gtm_regs_cnt
   end
 
   // DELTAS
-  // Each kind's deltas run on a clock gated off while the kind has no event,
-  // take or clear. Reset and a clear of every counter restart every delta, so
-  // the clock is enabled for them and reset shares the restart path. Taking a
-  // slot restarts its delta from the events of that cycle, which the taken
-  // count does not include.
+  // Every delta runs on its own gated clock, enabled in a cycle with an event,
+  // a take or a clear of its slot, and in reset, which restarts it. A kind
+  // other than PFC and the HBM responses reports one class a cycle, so its
+  // classes share one adder. Taking a slot restarts its delta from the events
+  // of that cycle, which the taken count does not include.
   for (genvar kind = 0; kind < CNT_KINDS; kind++) begin : g_kind
     localparam int CLASSES = (kind == BASE_HBM_RESP) ? HBM_RESP_CLASSES : NUM_CLASSES;
     localparam int WIDTH = CNT_BYTE_KINDS[kind] ? BYTES_DELTA_W : FRAMES_DELTA_W;
+    localparam bit SHARED = !CNT_MULTI_KINDS[kind];
 
-    logic                   kind_clk;
-    logic                   kind_en;
-    logic                   restart_all;
-    logic [CLASSES-1:0]     hit;
-    logic [WIDTH-1:0]       bytes;
+    logic                              restart_all;
+    logic [CLASSES-1:0]                hit;
+    logic [WIDTH-1:0]                  amount;
 
     assign restart_all = !i_rst_n || i_clear_all;
     assign hit         = i_rst_n ? i_evt_hit[kind][CLASSES-1:0] : '0;
-    assign bytes       = CNT_BYTE_KINDS[kind] ? WIDTH'(i_evt_bytes[kind]) : WIDTH'(1);
-    assign kind_en     = restart_all || take_kind[kind] || (|i_evt_hit[kind]);
+    assign amount      = CNT_BYTE_KINDS[kind] ? WIDTH'(i_evt_bytes[kind]) : WIDTH'(1);
 
-    gtm_clk_gate u_clk_gate (
-      .i_clk     (i_clk),
-      .i_en      (kind_en),
-      .i_test_en (1'b0),
-      .o_clk     (kind_clk)
-    );
+    if (SHARED) begin : g_sum
+      logic [WIDTH-1:0] hit_delta;
+      logic [WIDTH-1:0] shared_sum;
+
+      always_comb begin
+        hit_delta = '0;
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          hit_delta |= hit[cls] ? WIDTH'(delta[kind*NUM_CLASSES+cls]) : '0;
+        end
+      end
+
+      assign shared_sum = hit_delta + amount;
+    end
 
     for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
       if (cls < CLASSES) begin : g_delta
-        logic [WIDTH-1:0] inc;
+        logic             slot_clk;
+        logic             restart;
         logic [WIDTH-1:0] delta_r;
+        logic [WIDTH-1:0] inc;
+        logic [WIDTH-1:0] delta_nxt;
 
-        assign inc = hit[cls] ? bytes : '0;
+        assign restart = restart_all || (take_kind[kind] && take_class[cls]);
+        assign inc     = hit[cls] ? amount : '0;
 
-        always_ff @(posedge kind_clk) begin
-          if (restart_all || (take_kind[kind] && take_class[cls])) begin
-            delta_r <= inc;
-          end else begin
-            delta_r <= delta_r + inc;
-          end
+        if (SHARED) begin : g_shared
+          assign delta_nxt = restart ? inc : g_sum.shared_sum;
+        end else begin : g_own
+          assign delta_nxt = restart ? inc : delta_r + inc;
+        end
+
+        gtm_clk_gate u_clk_gate (
+          .i_clk     (i_clk),
+          .i_en      (restart || hit[cls]),
+          .i_test_en (1'b0),
+          .o_clk     (slot_clk)
+        );
+
+        always_ff @(posedge slot_clk) begin
+          delta_r <= delta_nxt;
         end
 
         assign delta[kind*NUM_CLASSES+cls] = DELTA_W'(delta_r);
@@ -362,6 +380,16 @@ module gtm_regs_cnt
       i_req_valid && !i_req_clear |-> ##CNT_READ_LAT o_rd_valid;
   endproperty
   a_read_latency: assert property (p_read_latency);
+
+  for (genvar kind = 0; kind < CNT_KINDS; kind++) begin : g_kind_check
+    if (!CNT_MULTI_KINDS[kind]) begin : g_one_class
+      property p_one_class;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          $onehot0(i_evt_hit[kind]);
+      endproperty
+      a_one_class: assert property (p_one_class);
+    end
+  end
 
   for (genvar slot = 0; slot < CNT_SLOTS; slot++) begin : g_check
     localparam int KIND = slot / NUM_CLASSES;

@@ -133,6 +133,14 @@ package gtm_regs_pkg;
     | (CNT_KINDS'(1) << (BASE_S2L + KIND_SPILL_BYTES))
     | (CNT_KINDS'(1) << (BASE_DEEP + KIND_REFILL_BYTES));
 
+  // Kind indexes whose source can report several classes in one cycle
+  localparam logic [CNT_KINDS-1:0] CNT_MULTI_KINDS =
+      (CNT_KINDS'(1) << (BASE_LOCAL + KIND_PFC_RX))
+    | (CNT_KINDS'(1) << (BASE_LOCAL + KIND_PFC_TX))
+    | (CNT_KINDS'(1) << (BASE_SPAN + KIND_PFC_RX))
+    | (CNT_KINDS'(1) << (BASE_SPAN + KIND_PFC_TX))
+    | (CNT_KINDS'(1) << BASE_HBM_RESP);
+
   typedef struct packed {
     logic [3:0]            group;
     logic [1:0]            block;
