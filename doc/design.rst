@@ -206,12 +206,11 @@ Spill unit
   ungated clock, and the enable is forced high in reset.
 
 Registers
-  Every counter is a 64-bit word in one 288-word register file (three
-  128x64 macros) plus a 9-bit or 16-bit delta in flops that takes its events, each on its
-  own gated clock.
-  A four-stage fold pipeline with forwarding adds deltas to words, driven by
-  a sweep over the slots, and a counter read is a fold whose sum is the read
-  data. Counter reads therefore take four wait states and every other access
-  one, whatever the traffic. Live bits, reset and cleared together, make a
-  counter read 0 until it is next written, so neither reset nor a clear of
-  every counter sweeps the RAM.
+  Every counter is a 64-bit word in one 288-word register file (three 128x64
+  macros) plus a 9-bit or 16-bit delta in flops that takes its events, each
+  delta on its own gated clock. A four-stage fold pipeline with forwarding
+  adds deltas to words, driven by a sweep over the slots, and a counter read
+  is a fold whose sum is the read data. Counter reads therefore take four
+  wait states and every other access one, whatever the traffic. Live bits,
+  reset and cleared together, make a counter read 0 until it is next
+  written, so neither reset nor a clear of every counter sweeps the RAM.

@@ -12,13 +12,14 @@ APB timing
 
 A counter read has exactly four wait states: ``PREADY`` is low in the first
 four cycles of the access phase and high in the fifth. Every other transfer,
-including a counter write, has exactly one wait state: ``PREADY`` is low in the
-first cycle of the access phase and high in the second. The wait is fixed and
-does not depend on traffic. ``PRDATA`` and ``PSLVERR`` come from flops. A write takes effect at the end of the first
-access cycle, so the new value drives the units from the cycle in which
-``PREADY`` is high. ``PSTRB`` is honoured per byte lane on every writable
-register, and a write with a checked field is judged on the merged word (old
-bytes where the strobe is low). ``PPROT`` is not used.
+including a counter write, has exactly one wait state: ``PREADY`` is low in
+the first cycle of the access phase and high in the second. The wait is fixed
+and does not depend on traffic. ``PRDATA`` and ``PSLVERR`` come from flops. A
+write takes effect at the end of the first access cycle, so the new value
+drives the units from the cycle in which ``PREADY`` is high. ``PSTRB`` is
+honoured per byte lane on every writable register, and a write with a checked
+field is judged on the merged word (old bytes where the strobe is low).
+``PPROT`` is not used.
 
 Transfers may follow each other with no idle cycle: ``PSEL`` stays high,
 ``PENABLE`` drops for the next setup phase, and the next transfer again takes
