@@ -47,6 +47,7 @@ module tb_regs;
   int    clear_percent = 20;
   int    clear_all_percent = 2;
   int    idle_max = 3;        // extra cycles between requests
+  bit    one_class = 1'b0;    // every event of a kind on one class, all classes of PFC
 
   // REFERENCE
   // The count of every slot, changed at the clock edge exactly as the
@@ -85,7 +86,8 @@ module tb_regs;
 
   task automatic drive_events();
     for (int kind = 0; kind < CNT_KINDS; kind++) begin
-      evt_bytes[kind] = LEN_W'($urandom_range(max_bytes, MIN_FRAME_BYTES));
+      evt_bytes[kind] = one_class ? LEN_W'(max_bytes)
+                                  : LEN_W'($urandom_range(max_bytes, MIN_FRAME_BYTES));
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         evt_hit[kind][cls] = 1'b0;
       end
@@ -95,11 +97,12 @@ module tb_regs;
         if (CNT_BYTE_KINDS[kind]) beats_left[kind] = (int'(evt_bytes[kind]) + BEAT_BYTES - 1) / BEAT_BYTES;
         if (kind == BASE_LOCAL + KIND_PFC_RX || kind == BASE_LOCAL + KIND_PFC_TX
             || kind == BASE_SPAN + KIND_PFC_RX || kind == BASE_SPAN + KIND_PFC_TX) begin
-          evt_hit[kind] = NUM_CLASSES'($urandom);
+          evt_hit[kind] = one_class ? '1 : NUM_CLASSES'($urandom);
         end else if (kind == BASE_HBM_RESP) begin
-          evt_hit[kind][$urandom_range(HBM_RESP_CLASSES - 1)] = 1'b1;
+          if (one_class) evt_hit[kind][HBM_RESP_CLASSES-1:0] = '1;
+          else evt_hit[kind][$urandom_range(HBM_RESP_CLASSES - 1)] = 1'b1;
         end else begin
-          evt_hit[kind][$urandom_range(NUM_CLASSES - 1)] = 1'b1;
+          evt_hit[kind][one_class ? kind % NUM_CLASSES : $urandom_range(NUM_CLASSES - 1)] = 1'b1;
         end
       end
     end
@@ -201,9 +204,11 @@ module tb_regs;
     case (test)
       "random": ;
       "dense": begin
-        // every kind fires as often as its source allows, and requests come
-        // at the shortest APB spacing, so deltas reach their largest values
+        // every kind fires on one class as often as its source allows, with
+        // maximum frames, and requests come at the shortest APB spacing, so
+        // deltas reach their largest values
         event_percent = 100;
+        one_class = 1'b1;
         max_bytes = MAX_FRAME_BYTES;
         clear_percent = 0;
         clear_all_percent = 0;
