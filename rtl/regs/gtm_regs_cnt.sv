@@ -86,12 +86,13 @@ module gtm_regs_cnt
 
   // ISSUE SLOT
   // A register access wins the slot. A clear of every counter takes no slot,
-  // so that no delta from before the clear enters the pipeline.
+  // so that no delta from before the clear enters the pipeline. A sweep slot
+  // with a zero delta is passed over and its delta clock stays off.
   assign take_slot      = i_req_valid ? i_req_slot : sweep_r;
-  assign take_en        = !i_clear_all;
   assign take_delta     = delta[take_slot];
   assign sweep_issue    = !i_req_valid && !i_clear_all && (take_delta != '0);
   assign issue_valid    = i_req_valid || sweep_issue;
+  assign take_en        = issue_valid;
   assign issue_read_ram = sweep_issue || (i_req_valid && !i_req_clear);
 
   always_comb begin
@@ -281,7 +282,16 @@ module gtm_regs_cnt
 
   // LIVE BITS
   // A write in the cycle of a clear of every counter still carries an old
-  // count, so the clear wins.
+  // count, so the clear wins. The bits are clocked only when one can change.
+  logic live_clk;
+
+  gtm_clk_gate u_live_clk_gate (
+    .i_clk     (i_clk),
+    .i_en      (!i_rst_n || f3_valid_r || i_clear_all),
+    .i_test_en (1'b0),
+    .o_clk     (live_clk)
+  );
+
   always_comb begin
     live_nxt = live_r;
     if (f3_valid_r) begin
@@ -292,7 +302,7 @@ module gtm_regs_cnt
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge live_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
