@@ -852,7 +852,8 @@ simulation that no delta wraps.
 Every delta runs on its own clock from the clock-gate wrapper, enabled in a
 cycle with an event, a take or a clear of its slot, and in reset. A kind whose
 source reports one class a cycle (every kind but the PFC and HBM response
-counters) adds through one adder shared by its classes.
+counters) adds through one adder shared by its classes. The live bits are
+clocked only in a cycle that writes a sum or clears every counter.
 
 The register file is not reset and never swept. Reset and ``CNT_CLEAR.all``
 act on the 288 live bits and the deltas only, so no access has to wait after
