@@ -7,5 +7,5 @@ rtl/cell/gtm_cell_scrap.sv
 rtl/cell/gtm_cell_bank.sv
 rtl/cell/gtm_cell_reader.sv
 rtl/cell/gtm_cell.sv
-dv/unit/cell/gtm_cell_model_pkg.sv
+dv/unit/cell/gtm_cell_ref_pkg.sv
 dv/unit/cell/tb_cell.sv

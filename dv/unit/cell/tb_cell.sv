@@ -1,7 +1,7 @@
-// Unit testbench of the cell pool, driven cycle by cycle against the pool model.
+// Unit testbench of the cell pool, checked cycle by cycle against the reference model.
 module tb_cell;
   import gtm_pkg::*;
-  import gtm_cell_model_pkg::*;
+  import gtm_cell_ref_pkg::*;
 
   localparam int NUM_POOLS = 3;  // A: product pool A, B: product pool B, S: small pool B
   localparam int POOL_A = 0;
@@ -9,6 +9,7 @@ module tb_cell;
   localparam int POOL_S = 2;
   localparam int SMALL_CELLS = 32;
   localparam int SMALL_FRAME_CELLS = 6;
+  localparam int HIST = 16;  // cycles of output and model history kept for the window checks
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -70,37 +71,7 @@ module tb_cell;
       .i_ext_resv    (ext_resv),
       .o_avail_cells (avail_p[k])
     );
-
-    // Events the tests should reach, read from inside the pool
-    int fallback_allocs = 0;
-    int blocked_reads = 0;
-    int max_queue = 0;
-
-    always @(posedge clk) begin
-      if (rst_n && pool == k) begin
-        if (u_dut.wr_go && u_dut.alloc_bank != u_dut.pref_bank) fallback_allocs++;
-        if (read_wanted(u_dut.u_reader.i_rd_en, u_dut.u_reader.mid_frame,
-                         u_dut.u_reader.cmd_valid)
-            && u_dut.bank_block[u_dut.u_reader.read_cell[0]]) begin
-          blocked_reads++;
-        end
-        for (int b = 0; b < 2; b++) begin
-          if (int'(u_dut.queue_count[b]) > max_queue) max_queue = int'(u_dut.queue_count[b]);
-        end
-      end
-    end
-
-    final begin
-      if (pool == k) begin
-        $display("allocations from the fallback bank %0d, reads held for a write %0d, deepest write queue %0d",
-                 fallback_allocs, blocked_reads, max_queue);
-      end
-    end
   end
-
-  function automatic bit read_wanted(logic enable, logic mid_frame, logic cmd_valid);
-    return enable && (mid_frame || cmd_valid);
-  endfunction
 
   logic                                   wr1_ready;
   gtm_frame_evt_t                         wr1_append;
@@ -125,13 +96,13 @@ module tb_cell;
   assign avail       = avail_p[pool];
 
   // TEST STATE
-  cell_model model;
-  string     test_name;
-  int        num_cells;
-  int        frame_cells;
-  int        cycle;
-  int        max_cycles;
-  int        next_id;
+  cell_ref model;
+  string   test_name;
+  int      num_cells;
+  int      frame_cells;
+  int      cycle;
+  int      max_cycles;
+  int      next_id;
 
   // Writer settings and state, index 0 ingress, 1 unpacker
   bit     wr_on[2];
@@ -163,6 +134,7 @@ module tb_cell;
   int     wr1_start_cells[$];
   int     wr1_switches;  // beats of one class between beats of an open frame of another
   int     wr1_most_open;
+  int     ext_resv_extra;  // reservation of other readers, on top of writer 1's
 
   // Reader settings and state
   bit [NUM_CLASSES-1:0] rd_class_mask;
@@ -171,17 +143,38 @@ module tb_cell;
   int     beats_seen;
   int     first_beat_cycle;
   int     last_beat_cycle;
-  int     window_beats;
   int     last_progress;
+  int     rd_en_cycles[$];  // cycles with i_rd_en high not yet matched to a beat
 
-  // Reservation history for the AVAIL_LAT check
-  int     avail_hist[4];
-  bit     avail_check;
+  // WINDOW CHECK HISTORY
+  // Model running totals after the events of each edge, and the pool outputs
+  // sampled in each cycle. Reservation changes of writer 0 and i_ext_resv are
+  // kept as running totals of rises and falls.
+  longint hist_alloc[HIST];
+  longint hist_read[HIST];
+  longint hist_read_class[HIST][NUM_CLASSES];
+  longint hist_scrap_fast[HIST];
+  longint hist_scrap_slow[HIST];
+  longint hist_added[HIST][NUM_CLASSES];
+  longint hist_scrapped[HIST][NUM_CLASSES];
+  longint hist_resv_up[HIST];
+  longint hist_resv_down[HIST];
+  int     hist_transit[HIST];
+  longint resv_up;  // rises of writer 0's reservation and of i_ext_resv, summed apart
+  longint resv_down;
+  int     wr0_resv_last;
+  int     ext_last;
+  int     ext_at_edge;  // i_ext_resv as the last edge sampled it
+  int     out_free[HIST];
+  int     out_avail[HIST];
+  int     out_held[HIST][NUM_CLASSES];
+  int     check_from;  // first cycle whose outputs are checked against the window
+  int     window_checks;
+  int     widest_gap;  // most cells seen neither free nor in a class
 
   // HELPERS
   bit running;
   bit trace;
-
   bit failed;
 
   function automatic void fail(string reason);
@@ -246,11 +239,18 @@ module tb_cell;
     wr1_cur         = -1;
     wr1_start_cycle.delete();
     wr1_start_cells.delete();
+    rd_en_cycles.delete();
     wr0_valid       = 1'b0;
     wr1_valid       = 1'b0;
     deq_valid       = 1'b0;
     ext_resv        = '0;
-    avail_hist      = '{default: num_cells - NUM_CLASSES};
+    ext_resv_extra  = 0;
+    check_from      = cycle + HIST;
+    resv_up         = 0;
+    resv_down       = 0;
+    wr0_resv_last   = 0;
+    ext_last        = 0;
+    ext_at_edge     = 0;
   endfunction
 
   // ONE CYCLE
@@ -276,8 +276,7 @@ module tb_cell;
   endtask
 
   function automatic void cycle_begin();
-    string msg;
-    int    cls;
+    int cls;
     cycle++;
     if (cycle > max_cycles) fail("watchdog: cycle limit reached");
     if (model.pending_frames() != 0 && cycle - last_progress > 20000) begin
@@ -287,33 +286,7 @@ module tb_cell;
     if (deq_taken) deq_valid = 1'b0;
     wr1_taken = 1'b0;
     deq_taken = 1'b0;
-    // OUTPUTS OF THIS CYCLE
-    if (rd_valid) begin
-      msg = model.read(rd_beat);
-      if (msg != "") fail(msg);
-      beats_seen++;
-      if (first_beat_cycle < 0) first_beat_cycle = cycle;
-      last_beat_cycle = cycle;
-      last_progress   = cycle;
-    end
-    if (wr1_append.valid) begin
-      msg = model.wr1_append(int'(wr1_append.cls), int'(wr1_append.bytes));
-      if (msg != "") fail(msg);
-      wr1_lock[wr1_append.cls]--;
-    end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (class_ready[c] && model.frames_waiting(c) == 0) begin
-        fail($sformatf("o_class_ready[%0d] with no frame written", c));
-      end
-      if (class_ready[c] && int'(head_bytes[c]) != model.head_bytes(c)) begin
-        fail($sformatf("o_head_bytes[%0d] %0d, expected %0d", c, head_bytes[c], model.head_bytes(c)));
-      end
-    end
-    // avail_hist[k] holds the model after the events of cycle - 1 - k
-    if (avail_check && int'(avail) != avail_hist[AVAIL_LAT-1] && int'(avail) != avail_hist[0]) begin
-      fail($sformatf("o_avail_cells %0d, expected %0d (AVAIL_LAT cycles old) or %0d",
-                     avail, avail_hist[AVAIL_LAT-1], avail_hist[0]));
-    end
+    if (rst_n) check_outputs();
 
     // WRITER 0
     wr0_valid = 1'b0;
@@ -351,7 +324,7 @@ module tb_cell;
           wr_busy[1]       = 1;
           wr_started_at[1] = cycle;
           wr_frames_left[1]--;
-          ext_resv         = CELL_CNT_W'(frame.cells);
+          ext_resv         = CELL_CNT_W'(frame.cells + ext_resv_extra);
         end else begin
           next_id--;
         end
@@ -371,7 +344,146 @@ module tb_cell;
       end
     end
     rd_en = chance(rd_en_pct);
+  endfunction
 
+  // OUTPUT CHECKS
+  // Events of a cycle are applied to the model when its edge is resolved, so
+  // outputs sampled in cycle t can show the model up to the events of t - 1.
+  function automatic void check_outputs();
+    string msg;
+    int    slot = cycle % HIST;
+    int    deficit;
+    int    transit;
+
+    // read beats, each from a cycle with i_rd_en high at most POOL_RD_LAT edges before
+    if (rd_valid) begin
+      while (rd_en_cycles.size() != 0 && rd_en_cycles[0] < cycle - 1 - POOL_RD_LAT) begin
+        void'(rd_en_cycles.pop_front());
+      end
+      if (rd_en_cycles.size() == 0) fail("read beat with no cycle of i_rd_en high in the last POOL_RD_LAT");
+      void'(rd_en_cycles.pop_front());
+      msg = model.read(rd_beat);
+      if (msg != "") fail(msg);
+      beats_seen++;
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      last_beat_cycle = cycle;
+      last_progress   = cycle;
+    end
+
+    // writer-1 appends in EOF order, each within APPEND_BOUND of its EOF
+    if (wr1_append.valid) begin
+      msg = model.wr1_append(int'(wr1_append.cls), int'(wr1_append.bytes));
+      if (msg != "") fail(msg);
+      wr1_lock[wr1_append.cls]--;
+    end
+    if (model.wr1_oldest_eof() >= 0 && cycle - model.wr1_oldest_eof() > APPEND_BOUND) begin
+      fail($sformatf("writer-1 frame ended in cycle %0d not appended", model.wr1_oldest_eof()));
+    end
+
+    // The model now holds every event of the last edge, read beats included
+    snapshot(cycle - 1);
+
+    // class ready and head length against the model's head frame
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_ready[c] && !model.head_ready(c)) begin
+        fail($sformatf("o_class_ready[%0d] with no appended frame (%0d ended)", c, model.frames_waiting(c)));
+      end
+      if (class_ready[c] && int'(head_bytes[c]) != model.head_bytes(c)) begin
+        fail($sformatf("o_head_bytes[%0d] %0d, expected %0d", c, head_bytes[c], model.head_bytes(c)));
+      end
+      if (!class_ready[c] && model.frames_waiting(c) != 0 && cycle - model.head_eof_cycle(c) > APPEND_BOUND) begin
+        fail($sformatf("o_class_ready[%0d] low %0d cycles after the head frame's EOF", c,
+                       cycle - model.head_eof_cycle(c)));
+      end
+    end
+
+    if (trace) begin
+      $display("%0d out: free %0d avail %0d ready %b rd_valid %0d sof %0d eof %0d cls %0d append %0d | model free %0d scrap %0d resv %0d held %0d",
+               cycle, free_cells, avail, class_ready, rd_valid, rd_beat.sof, rd_beat.eof, rd_beat.cls,
+               wr1_append.valid, model.free, model.scrap_slow, model.wr0_resv(), model.held_total());
+    end
+
+    // Occupancy outputs are checked POOL_RD_LAT cycles late against the model
+    // from AVAIL_LAT edges before to POOL_RD_LAT edges after, because a cell
+    // may be released when its read is issued, before the beat is seen.
+    out_free[slot]  = int'(free_cells);
+    out_avail[slot] = int'(avail);
+    for (int c = 0; c < NUM_CLASSES; c++) out_held[slot][c] = int'(class_cells[c]);
+    if (cycle - POOL_RD_LAT >= check_from) check_window(cycle - POOL_RD_LAT);
+
+    // conservation at the ports
+    deficit = num_cells - NUM_CLASSES - int'(free_cells);
+    for (int c = 0; c < NUM_CLASSES; c++) deficit -= int'(class_cells[c]);
+    transit = 0;
+    for (int k = 1; k <= AVAIL_LAT + 1; k++) begin
+      if (hist_transit[(cycle - k) % HIST] > transit) transit = hist_transit[(cycle - k) % HIST];
+    end
+    if (cycle >= check_from && deficit > widest_gap) widest_gap = deficit;
+    if (cycle >= check_from && (deficit < 0 || deficit > transit)) begin
+      fail($sformatf("free %0d plus class cells %0d plus tails %0d is %0d cells from the pool of %0d (at most %0d in transit)",
+                     free_cells, num_cells - NUM_CLASSES - int'(free_cells) - deficit, NUM_CLASSES,
+                     -deficit, num_cells, transit));
+    end
+  endfunction
+
+  // Bounds for the outputs sampled in cycle t, which show the edges up to
+  // t - 1. An event at edge k must show from sample k + 1 + AVAIL_LAT and can
+  // show from k + 1, and a read may show up to POOL_RD_LAT edges before its
+  // beat, because a cell may be released when its read is issued.
+  function automatic void check_window(int t);
+    int slot  = t % HIST;
+    int now_s = (t - 1) % HIST;
+    int old_s = (t - 1 - AVAIL_LAT) % HIST;
+    int new_s = (t - 1 + POOL_RD_LAT) % HIST;
+    int base  = num_cells - NUM_CLASSES;
+    longint lo, hi;
+    window_checks++;
+
+    hi = base - hist_alloc[old_s] + hist_read[new_s] + hist_scrap_fast[now_s];
+    lo = base - hist_alloc[now_s] + hist_read[old_s] + hist_scrap_slow[old_s];
+    if (out_free[slot] < lo || out_free[slot] > hi) begin
+      fail($sformatf("o_free_cells %0d in cycle %0d, model %0d to %0d", out_free[slot], t, lo, hi));
+    end
+
+    hi = base + hist_read[new_s] + hist_scrap_fast[now_s] + hist_resv_down[now_s]
+         - hist_alloc[old_s] - hist_resv_up[old_s];
+    lo = base + hist_read[old_s] + hist_scrap_slow[old_s] + hist_resv_down[old_s]
+         - hist_alloc[now_s] - hist_resv_up[now_s];
+    if (out_avail[slot] < lo || out_avail[slot] > hi) begin
+      fail($sformatf("o_avail_cells %0d in cycle %0d, model %0d to %0d", out_avail[slot], t, lo, hi));
+    end
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      hi = hist_added[now_s][c] - hist_read_class[old_s][c] - hist_scrapped[old_s][c];
+      lo = hist_added[old_s][c] - hist_read_class[new_s][c] - hist_scrapped[now_s][c];
+      if (out_held[slot][c] < lo || out_held[slot][c] > hi) begin
+        fail($sformatf("o_class_cells[%0d] %0d in cycle %0d, model %0d to %0d", c, out_held[slot][c], t, lo, hi));
+      end
+    end
+  endfunction
+
+  // Model totals after the events of edge t
+  function automatic void snapshot(int t);
+    int slot = t % HIST;
+    int wr0_resv = model.wr0_resv();
+    if (wr0_resv > wr0_resv_last) resv_up += wr0_resv - wr0_resv_last;
+    else resv_down += wr0_resv_last - wr0_resv;
+    if (ext_at_edge > ext_last) resv_up += ext_at_edge - ext_last;
+    else resv_down += ext_last - ext_at_edge;
+    wr0_resv_last = wr0_resv;
+    ext_last      = ext_at_edge;
+    hist_alloc[slot]      = model.alloc_total;
+    hist_read[slot]       = model.read_total;
+    hist_scrap_fast[slot] = model.scrap_fast_total;
+    hist_scrap_slow[slot] = model.scrap_slow_total;
+    hist_resv_up[slot]    = resv_up;
+    hist_resv_down[slot]  = resv_down;
+    hist_transit[slot]    = model.transit_max();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      hist_read_class[slot][c] = model.read_class[c];
+      hist_added[slot][c]      = model.held_added[c];
+      hist_scrapped[slot][c]   = model.held_scrapped[c];
+    end
   endfunction
 
   // Writer 1 in mixed mode. A beat not yet taken stays on the port. At a
@@ -431,67 +543,71 @@ module tb_cell;
     wr1_beat  = make_beat(wr1_frame[cls], wr1_index[cls]);
   endfunction
 
-  function automatic void wr1_mix_accept();
+  function automatic void wr1_accept(frame_t frame, int index);
     string msg;
-    int    c = wr1_cur;
-    msg = model.write(1, wr1_frame[c], wr1_index[c]);
+    if (wr1_beat.sof && model.wr0_open && model.wr0_class == frame.cls) begin
+      fail($sformatf("writer 1 took class %0d while writer 0 holds it", frame.cls));
+    end
+    msg = model.write(1, frame, index, cycle);
     if (msg != "") fail(msg);
-    if (wr1_index[c] == 0) wr1_lock[c]++;
-    wr1_index[c]++;
+    if (index == 0) wr1_lock[frame.cls]++;
     ext_resv  = ext_resv - 1'b1;
     wr1_taken = 1'b1;
-    if (wr1_index[c] == wr1_frame[c].cells) begin
-      wr1_open[c] = 1'b0;
-      wr_busy[1]  = 1'b0;
-      foreach (wr1_open[k]) begin
-        if (wr1_open[k]) wr_busy[1] = 1'b1;
-      end
-    end
   endfunction
 
   function automatic void cycle_end();
     string msg;
+    if (trace) begin
+      $display("%0d in: wr0 %0d wr1 %0d/%0d deq %0d/%0d cls %0d rd_en %0d ext %0d", cycle, wr0_valid, wr1_valid,
+               wr1_ready, deq_valid, deq_ready, deq_class, rd_en, ext_resv);
+    end
     if (trace && wr0_valid) begin
       $display("%0d wr0 id %0d cls %0d sof %0d eof %0d err %0d idx %0d free %0d avail %0d",
                cycle, wr_frame[0].id, wr0_beat.cls, wr0_beat.sof, wr0_beat.eof, wr0_beat.err,
                wr_index[0], free_cells, avail);
     end
+
+    // writer 0 never waits
     if (wr0_valid) begin
-      msg = model.write(0, wr_frame[0], wr_index[0]);
+      msg = model.write(0, wr_frame[0], wr_index[0], cycle);
       if (msg != "") fail(msg);
       wr_index[0]++;
       if (wr_index[0] == wr_frame[0].cells) wr_busy[0] = 0;
     end
+
     if (wr1_valid && !wr1_ready && wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
       wr1_lock_waits++;
     end
     if (wr1_valid && wr1_ready && wr1_mix) begin
-      if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
-        fail("writer 1 took a class held by writer 0");
+      int c = wr1_cur;
+      wr1_accept(wr1_frame[c], wr1_index[c]);
+      wr1_index[c]++;
+      if (wr1_index[c] == wr1_frame[c].cells) begin
+        wr1_open[c] = 1'b0;
+        wr_busy[1]  = 1'b0;
+        foreach (wr1_open[k]) begin
+          if (wr1_open[k]) wr_busy[1] = 1'b1;
+        end
       end
-      wr1_mix_accept();
     end else if (wr1_valid && wr1_ready) begin
-      if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
-        fail("writer 1 took a class held by writer 0");
-      end
-      msg = model.write(1, wr_frame[1], wr_index[1]);
-      if (msg != "") fail(msg);
-      if (wr_index[1] == 0) wr1_lock[wr_frame[1].cls]++;
+      wr1_accept(wr_frame[1], wr_index[1]);
       wr_index[1]++;
-      ext_resv  = ext_resv - 1'b1;
-      wr1_taken = 1'b1;
-      if (wr_index[1] == wr_frame[1].cells) wr_busy[1] = 0;
+      if (wr_index[1] == wr_frame[1].cells) begin
+        wr_busy[1] = 0;
+        ext_resv   = CELL_CNT_W'(ext_resv_extra);
+      end
     end
+
     if (deq_valid && deq_ready) begin
-      msg = model.command(int'(deq_class));
+      msg = model.command(int'(deq_class), int'(head_bytes[deq_class]));
       if (msg != "") fail(msg);
       deq_taken = 1'b1;
     end
+    if (rd_en && rst_n) rd_en_cycles.push_back(cycle);
 
-    for (int i = 3; i > 0; i--) avail_hist[i] = avail_hist[i-1];
-    avail_hist[0] = model.avail(int'(ext_resv));
+    model.tick(cycle);
+    ext_at_edge = int'(ext_resv);
   endfunction
-
   task automatic run(int cycles);
     repeat (cycles) step();
   endtask
@@ -509,6 +625,7 @@ module tb_cell;
   task automatic drain_and_check();
     int start = cycle;
     run_until_written(2_000_000);
+    set_extra(0);
     rd_class_mask = '1;
     rd_en_pct     = 100;
     rd_cmd_pct    = 100;
@@ -522,8 +639,9 @@ module tb_cell;
   endtask
 
   task automatic check_idle();
-    if (int'(free_cells) != model.free_cells()) begin
-      fail($sformatf("o_free_cells %0d, expected %0d", free_cells, model.free_cells()));
+    int want_avail = model.free - model.wr0_resv() - int'(ext_resv);
+    if (int'(free_cells) != model.free) begin
+      fail($sformatf("o_free_cells %0d, expected %0d", free_cells, model.free));
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (int'(class_cells[c]) != model.held[c]) begin
@@ -534,8 +652,8 @@ module tb_cell;
                        model.frames_waiting(c) != 0));
       end
     end
-    if (int'(avail) != model.avail(int'(ext_resv))) begin
-      fail($sformatf("o_avail_cells %0d, expected %0d", avail, model.avail(int'(ext_resv))));
+    if (int'(avail) != want_avail) begin
+      fail($sformatf("o_avail_cells %0d, expected %0d", avail, want_avail));
     end
   endtask
 
@@ -558,6 +676,12 @@ module tb_cell;
     wr_err_pct[writer]     = err_pct;
     wr_gap_pct[writer]     = gap_pct;
     wr_idle_pct[writer]    = idle_pct;
+  endfunction
+
+  // An outside reservation on i_ext_resv, next to writer 1's own
+  function automatic void set_extra(int cells);
+    ext_resv       = ext_resv - CELL_CNT_W'(ext_resv_extra) + CELL_CNT_W'(cells);
+    ext_resv_extra = cells;
   endfunction
 
   function automatic real read_rate();
@@ -678,11 +802,16 @@ module tb_cell;
     run(40);
     wr_fixed_class[0] = 1;
     set_writer(0, 12, frame_cells, frame_cells, 0, 0, 0);
+    // +WR1: writer 1 competes for the write port with longest frames of class 2
+    if ($test$plusargs("WR1")) begin
+      wr_fixed_class[1] = 2;
+      set_writer(1, 12, frame_cells, frame_cells, 0, 0, 0);
+    end
     rd_class_mask = 8'b0000_0001;
     rd_en_pct     = 100;
     rd_cmd_pct    = 100;
     reset_rate();
-    while (model.frames_waiting(0) != 0 || model.pending_frames() > model.frames_waiting(1)) begin
+    while (model.frames_waiting(0) != 0 || model.reading.size() != 0) begin
       step();
     end
     rate = read_rate();
@@ -797,7 +926,6 @@ module tb_cell;
     // once the pool is quiet
     rd_class_mask = '0;
     run(5);
-    avail_check = 1'b1;
     for (int n = 0; n < 40; n++) begin
       ext_resv = CELL_CNT_W'(urange(0, num_cells / 4));
       run(4);
@@ -816,7 +944,6 @@ module tb_cell;
     check_idle();
     wr_gap_pct[0] = 0;
     run_until_written(1000);
-    avail_check = 1'b0;
     rd_class_mask = '1;
     drain_and_check();
   endtask
@@ -858,6 +985,33 @@ module tb_cell;
     end
   endtask
 
+  task automatic test_mixed();
+    // Both writers with errored frames, writer 1 switching class inside
+    // frames, the reader paused and restricted at random, and an outside
+    // reservation that moves.
+    int frames = (num_cells > SMALL_CELLS) ? 500 : 300;
+    int phases = 0;
+    wr1_mix        = 1'b1;
+    wr1_switch_pct = 40;
+    set_writer(0, frames, 1, frame_cells, 15, 20, 30);
+    set_writer(1, frames, 1, frame_cells, 15, 20, 30);
+    while (wr_frames_left[0] > 0 || wr_frames_left[1] > 0) begin
+      int pick = urange(0, 3);
+      rd_en_pct     = (pick == 0) ? 0 : ((pick == 1) ? 30 : ((pick == 2) ? 70 : 100));
+      rd_cmd_pct    = urange(5, 100);
+      rd_class_mask = chance(30) ? '1 : NUM_CLASSES'($urandom);
+      set_extra(chance(50) ? 0 : urange(0, num_cells / 8));
+      run(urange(100, 1200));
+      phases++;
+    end
+    drain_and_check();
+    $display("mixed: %0d phases, writer-1 frames appended %0d, flagged frames read %0d, errored writer-0 frames %0d",
+             phases, model.wr1_appended, model.wr1_err_read, model.frames_scrapped);
+    if (model.wr1_err_read == 0) fail("no flagged writer-1 frame was read");
+    if (model.frames_scrapped == 0) fail("no errored writer-0 frame was written");
+    if (model.wr1_appended == 0) fail("no writer-1 frame was appended");
+  endtask
+
   // MAIN
   initial begin
     string pool_name;
@@ -884,7 +1038,8 @@ module tb_cell;
     rd_class_mask    = '1;
     rd_en_pct        = 100;
     rd_cmd_pct       = 50;
-    avail_check      = 1'b0;
+    window_checks    = 0;
+    widest_gap       = 0;
     wr1_lock_waits   = 0;
     wr1_mix          = 1'b0;
     wr1_switch_pct   = 0;
@@ -918,10 +1073,13 @@ module tb_cell;
     else if (test_name.substr(0, 4) == "reset") test_reset();
     else if (test_name.substr(0, 3) == "resv") test_resv();
     else if (test_name.substr(0, 9) == "interleave") test_interleave();
+    else if (test_name.substr(0, 4) == "mixed") test_mixed();
     else fail({"unknown test ", test_name});
 
-    $display("frames written %0d, errored and released %0d, read %0d, cells read %0d",
-             model.frames_written, model.frames_scrapped, model.frames_read, model.cells_read);
+    $display("frames written %0d, errored and released %0d, read %0d, cells read %0d, window checks %0d, widest conservation gap %0d",
+             model.frames_written, model.frames_scrapped, model.frames_read, model.cells_read,
+             window_checks, widest_gap);
+    if (window_checks == 0) fail("no occupancy output was checked");
     if (model.frames_read == 0) fail("no frame was read");
     if (!failed) $display("TEST PASSED");
     $finish;
