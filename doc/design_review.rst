@@ -122,7 +122,7 @@ bench's ``tests.txt``.
      - high
      - Each class is guaranteed cells for one maximum frame and one block of
        its own refill, and smaller refill targets are rejected
-     - Spill bench ``refill_limit``, ``refill_pool_rule`` cover the limits. The case itself (seven paused classes, class 7 refilling) has no test yet
+     - Spill bench ``refill_limit``, ``refill_pool_rule`` cover the limits; top ``deep_s2_guarantee`` (seven paused classes hold pool B while class 7 refills)
    * - S3
      - A failed HBM write, after a reset or on the rewrite of a flushed block,
        let old data pass every header test

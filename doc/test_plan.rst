@@ -279,12 +279,16 @@ Tests in make test-top
        local pauses. No drop, no overrun, no segment drop
      - R1
    * - ``deep_r5_reserve``
-     - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 3,
-       which are paused, so pool B and not the class limits stops their
-       refill. 40 frames of 9,212 bytes of class 5 arrive among theirs. At
-       least one class 5 frame must start with refill reads outstanding and
-       one with under 300 pool B cells free, and no frame is dropped. The
-       least pool B free count is printed
+     - ``RESERVE_CELLS`` 144, ``SPILL_CELLS`` 960 and ``REFILL_CELLS`` 930 on
+       classes 0 to 3, which are paused, fill pool B and spill. Their refill
+       targets then leave about two maximum frames of pool B beside them. 60
+       frames of 9,212 bytes of class 5 arrive among theirs while one of
+       classes 0 to 3 at a time is released for 100 to 300 cycles, which keeps
+       its refill reads in flight. At pool B's writer 0 at least one class 5
+       SOF must find HBM reads outstanding and ``o_avail_cells`` under 288
+       (less than one more maximum frame after its own reservation).
+       ``o_avail_cells`` must never be negative and no frame is dropped. The
+       counts of such starts and the least ``o_avail_cells`` are printed
      - R5
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
@@ -293,6 +297,15 @@ Tests in make test-top
        of the spilled frames (80 bytes each) fill at least 95% of the write
        bursts' 248 record bytes
      - Line rate through HBM with small frames, burst fill
+   * - ``deep_s2_guarantee``
+     - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 6.
+       Class 7 is paused and spills 150 frames of 1,000 to 4,000 bytes while
+       pool B is empty. Classes 0 to 6 are then paused and 300 of their frames
+       fill pool B and spill, so every class spills. Class 7 alone is
+       released and all of its frames must leave local TX within 150,000
+       cycles while classes 0 to 6 stay paused, no frame of theirs leaves,
+       and pool B falls to 304 free cells or fewer
+     - S2, per-class refill guarantee
 
 Long runs
 ---------
@@ -303,6 +316,101 @@ with 5,000 frames each way, and ``line_rate_100km``, which keeps the reset
 configuration (100 km of fiber, 196,000 cycles each way, and the HBM path with
 500 ns reads and 20% backpressure) for 3,000 frames each way.
 ``deep_r1_eight_100km`` is ``deep_r1_eight`` at ``SPAN_KM`` 100.
+
+Cell pool unit bench
+--------------------
+
+``make unit-cell`` builds ``dv/unit/cell`` and runs ``dv/unit/cell/tests.txt``.
+The bench drives three pools through their ports only: pool A (one writer),
+pool B (two writers) and a reduced pool B of 32 cells with 6-cell frames. Its
+reference model (``dv/unit/cell/gtm_cell_ref_pkg.sv``) is written from the unit
+interfaces of the design notes. It keeps each class's frames in EOF order from
+both writers, the writer-1 frames still waiting for ``o_wr1_append``, the
+frames dequeued and not yet read, and running totals of every event that moves
+an occupancy output. Beat contents follow from a frame number and the beat
+index, so every byte read is predicted.
+
+The stimulus acts as the units around the pool do. A writer starts a frame
+only while ``o_avail_cells`` covers it, writer 0 never starts a class that
+writer 1 holds, writer 1 may switch class at any beat, and the reader
+dequeues only classes that ``o_class_ready`` shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Read frames
+     - Every beat's ``sof``, ``eof``, class, ``nbytes``, valid bytes and, at
+       ``eof``, error flag against the model's frame. Frames leave in dequeue
+       order and each class in EOF order. A frame's length equals
+       ``o_head_bytes`` in the cycle its dequeue was accepted
+   * - Read issue
+     - Each read beat is matched to its own earlier cycle with ``i_rd_en``
+       high, at most ``POOL_RD_LAT`` edges before it
+   * - Ready and head length
+     - ``o_class_ready[c]`` only with an ended frame (from writer 1, one
+       already announced on ``o_wr1_append``), ``o_head_bytes[c]`` the length
+       of that frame, and ready within 32 cycles of the head frame's EOF
+   * - Writer-1 appends
+     - ``o_wr1_append`` in the EOF order of writer-1 frames with their class
+       and bytes, within 32 cycles of the EOF. Errored writer-1 frames are
+       kept and read with the flag, errored writer-0 frames are released
+   * - Class lock
+     - Writer 1 never takes a SOF of a class while a writer-0 frame of that
+       class is open
+   * - Occupancy
+     - ``o_free_cells``, ``o_class_cells`` and ``o_avail_cells`` lie within
+       bounds in which every event shows after 0 to ``AVAIL_LAT`` edges, a
+       read up to ``POOL_RD_LAT`` edges before its beat, and the cells of an
+       errored writer-0 frame return no slower than one a cycle from 8 cycles
+       after its EOF
+   * - Conservation
+     - In every cycle ``o_free_cells`` plus every ``o_class_cells`` plus the
+       eight tails is never above the pool, and below it by no more than the
+       errored cells still allowed in release plus ``POOL_RD_LAT`` + 1 cells
+       being read
+   * - Idle
+     - Once the pool is quiet, free cells, class cells, ready bits and
+       ``o_avail_cells`` equal the model exactly
+   * - Writer 0 never waits
+     - Every writer-0 frame is read back whole, so a beat the pool could not
+       take is seen as a wrong or missing beat
+
+The 32-cycle append bound and the 8-cycle start of the release are the bench's
+own, because the unit interfaces give no figure for either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Stimulus
+   * - ``basic_*``, ``random_*``, ``errors_*``
+     - Writer 0 alone, one frame per class at 1, 2, 3 and 144 cells, random
+       frames with a paused reader, and errored frames up to 100%
+   * - ``two_writers_*``, ``lock_*``, ``interleave_*``, ``reset_mix_*``
+     - Both writers, writer 1 switching class inside frames, writer 1
+       held off a class that writer 0 holds, reset with frames open
+   * - ``mixed_b_1``, ``mixed_b_2``, ``mixed_s``
+     - Both writers with 15% errored frames, writer 1 switching class at 40%
+       of beats, and phases of 100 to 1,200 cycles with ``i_rd_en`` at 0, 30,
+       70 or 100%, a random set of readable classes and a random outside
+       reservation on ``i_ext_resv``
+   * - ``alternate_a``, ``alternate_b``, ``alternate_s``
+     - R3: one-cell frames alternating between class 0, never read, and
+       class 1, read at once, until ``o_avail_cells`` stops admission. Class 0
+       must hold all but two maximum frames of the pool, and nothing is lost
+   * - ``drain_rate_a``, ``drain_rate_b``, ``drain_rate_b_wr1``
+     - R4: a class 0 backlog of 2-cell frames is read while longest frames of
+       class 1 arrive one beat a cycle (and of class 2 on writer 1). The read
+       rate must be one cell a cycle
+   * - ``b2b_a``, ``one_class_*``, ``pressure_*``
+     - Read rate with 2-cell frames on every class (0.702 cells a cycle or
+       more), one class read back to back at one cell a cycle, and short
+       frames from both writers with the reader at full rate
+   * - ``reset_*``, ``resv_*``
+     - Reset in traffic and a frame in the first cycle after it, and
+       ``o_avail_cells`` against moving ``i_ext_resv`` and open frames
 
 Not covered yet
 ---------------

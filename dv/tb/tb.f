@@ -7,5 +7,6 @@ dv/bfm/gtm_link_partner.sv
 dv/bfm/gtm_apb_bfm.sv
 dv/bfm/gtm_hbm_slave.sv
 dv/model/gtm_ref_model.sv
+dv/tb/gtm_pool_probe.sv
 dv/tb/tb_top.sv
 -f dv/formal/sva/sva.f

@@ -1,5 +1,6 @@
   // DEEP PATH CORNER CASES
 
+  localparam logic [15:0] REG_RESERVE_CELLS = 16'h0504;
   localparam logic [15:0] REG_FLUSH_CYCLES = 16'h0508;
   localparam logic [15:0] REG_SEG_COUNT = 16'h0514;
   localparam logic [15:0] REG_SEG_USED = 16'h060C;
@@ -438,50 +439,112 @@
     check_idle();
   endtask
 
-  // R5: four paused spilling classes refill while class 5 starts jumbo frames
+  // R5: four paused spilling classes refill while class 5, not spilling,
+  // starts jumbo frames. RESERVE_CELLS is lowered to one maximum frame, so
+  // class 5 stays on chip with pool B short, and the refill targets of
+  // classes 0 to 3 leave less than two maximum frames beside them. Short local
+  // releases of classes 0 to 3 keep their refill reads in flight.
   task automatic test_deep_r5_reserve();
-    int  least_free = POOL_CELLS;
-    int  starts = 0;
-    int  starts_refilling = 0;
-    int  starts_tight = 0;
-    bit  sof = 1'b1;
+    int     starts = 0;
+    int     starts_refilling = 0;
+    int     starts_short = 0;
+    int     starts_below_max = 0;
+    int     least_short = POOL_CELLS;
+    int     refill = 930;
+    int     spill;
+    longint clean_below = 0;
+    longint spilled5;
+    int     jumbos = 60;
+    int     release_max = 300;
+    int     hold_max = 3000;
+    longint last_refresh;
+    void'($value$plusargs("R5_REFILL=%d", refill));
+    void'($value$plusargs("R5_JUMBOS=%d", jumbos));
+    void'($value$plusargs("R5_RELEASE=%d", release_max));
+    void'($value$plusargs("R5_HOLD=%d", hold_max));
+    spill = refill + 30;
+    void'($value$plusargs("R5_SPILL=%d", spill));
     deep_setup();
-    // The four refill limits add up to more than pool B, so pool B binds, not the class limits
-    for (int c = 0; c < 4; c++) set_spill_cells(c, 1200, 1100);
+    reg_write(REG_RESERVE_CELLS, 32'(MAX_FRAME_CELLS));
+    model.cfg.spill.reserve_cells = CELL_CNT_W'(MAX_FRAME_CELLS);
+    for (int c = 0; c < 4; c++) set_spill_cells(c, spill, refill);
     apb_sync();
-    for (int c = 0; c < 4; c++) u_local.send_pfc(8'(1 << c), one_time(c, 65535));
-    wait_cycles(300);
-    send_frames(PORT_SPAN, 160, 1000, 4000, 8'h0F);
-    for (int i = 0; i < 40; i++) begin
-      u_span.queue_frame(new_frame(DIR_S2L, MAX_FRAME_BYTES, 5));
-      send_frames(PORT_SPAN, 2, 1000, 4000, 8'h0F);
-    end
 
-    // Class 5 starts, seen on span RX, against refills and pool B
+    // Classes 0 to 3 fill pool B and spill, then drain a little so that
+    // their refill targets and not pool B hold them
+    pause_classes(8'h0F, 65535);
+    last_refresh = now;
+    wait_cycles(300);
+    send_frames(PORT_SPAN, 300, 1000, 4000, 8'h0F);
+    while (u_span.pending() > 0) wait_cycles(100);
+    wait_cycles(2000);
+    pause_classes(8'h0F, 0);
+    wait_cycles(1500);
+    pause_classes(8'h0F, 65535);
+    wait_cycles(3000);
+
+    // Class 5 jumbo frames among theirs, with pool-B SOFs of class 5 seen
+    // at the pool's writer 0
+    for (int i = 0; i < jumbos; i++) begin
+      u_span.queue_frame(new_frame(DIR_S2L, MAX_FRAME_BYTES, 5));
+      send_frames(PORT_SPAN, 3, 1000, 4000, 8'h0F);
+    end
+    gtm_pool_probe_pkg::clear();
+    gtm_pool_probe_pkg::collect = 1'b1;
     while (u_span.pending() > 0) begin
-      @(posedge clk);
-      if (int'(dut.status.pool_b_free) < least_free) least_free = int'(dut.status.pool_b_free);
-      if (srx_tvalid && srx_tready) begin
-        if (sof && srx_tdata[119:117] == 3'd5) begin
-          starts++;
-          if (u_hbm.outstanding_reads > 0) starts_refilling++;
-          if (dut.status.pool_b_free < 300) starts_tight++;
-        end
-        sof = srx_tlast;
+      int c = $urandom_range(3);
+      u_local.send_pfc(8'(1 << c), one_time(c, 0));
+      repeat ($urandom_range(release_max / 3, release_max)) begin
+        @(posedge clk);
+        r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
+        if (gtm_pool_probe_pkg::avail_now < 0 && dut.status.spill_mode[7:4] == 0) clean_below++;
+      end
+      u_local.send_pfc(8'(1 << c), one_time(c, 65535));
+      repeat ($urandom_range(hold_max / 3, hold_max)) begin
+        @(posedge clk);
+        r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
+        if (gtm_pool_probe_pkg::avail_now < 0 && dut.status.spill_mode[7:4] == 0) clean_below++;
+      end
+      if (now - last_refresh > PAUSE_REFRESH_CYCLES) begin
+        pause_classes(8'h0F, 65535);
+        last_refresh = now;
       end
     end
     wait_cycles(4000);
-    $display("deep r5 reserve: %0d class 5 jumbo starts, %0d with refill reads outstanding, %0d with under 300 pool B cells free, least pool B free %0d cells",
-             starts, starts_refilling, starts_tight, least_free);
-    if (starts_refilling == 0) tb_error("no class 5 frame started while refill reads were outstanding");
-    if (starts_tight == 0) tb_error("pool B never ran short while class 5 frames started");
-    for (int c = 0; c < 4; c++) u_local.send_pfc(8'(1 << c), one_time(c, 0));
+    gtm_pool_probe_pkg::collect = 1'b0;
+    r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
+    $display("deep r5 reserve: %0d class 5 starts in pool B, %0d with refill reads outstanding, %0d of those with o_avail_cells under two maximum frames, %0d under one (least %0d)",
+             starts, starts_refilling, starts_short, starts_below_max, least_short);
+    read_class_counter(CNT_SPILL_FRAMES, 5, spilled5);
+    $display("deep r5 reserve: least pool B o_avail_cells %0d, least free %0d, %0d cycles with o_avail_cells below zero, %0d of them with only classes 0 to 3 spilling, %0d class 5 frames spilled",
+             gtm_pool_probe_pkg::least_avail, gtm_pool_probe_pkg::least_free, gtm_pool_probe_pkg::below_zero,
+             clean_below, spilled5);
+    if (starts_short == 0) tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
+    if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
+    pause_classes(8'h0F, 0);
     drain(300_000);
     print_hbm("deep r5 reserve");
     expect_no_seg_drop();
     check_counters();
     check_idle();
   endtask
+
+  // Class 5 SOFs at pool B's writer 0. Refill reads are outstanding when the
+  // HBM slave holds any, and pool B is short when, after this frame's own
+  // reservation, less than one more maximum frame is left.
+  function automatic void r5_sofs(inout int starts, inout int refilling, inout int short_starts,
+                                  inout int below_max, inout int least);
+    while (gtm_pool_probe_pkg::sofs.size() != 0) begin
+      gtm_pool_probe_pkg::sof_t sof = gtm_pool_probe_pkg::sofs.pop_front();
+      if (sof.cls != 5) continue;
+      starts++;
+      if (u_hbm.outstanding_reads == 0) continue;
+      refilling++;
+      if (sof.avail < 2 * MAX_FRAME_CELLS) short_starts++;
+      if (sof.avail < MAX_FRAME_CELLS) below_max++;
+      if (sof.avail < least) least = sof.avail;
+    end
+  endfunction
 
   // Line rate through HBM with 65-byte client frames on every class
   task automatic test_deep_line_rate_small();
