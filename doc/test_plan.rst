@@ -290,6 +290,13 @@ Tests in make test-top
        ``o_avail_cells`` must never be negative and no frame is dropped. The
        counts of such starts and the least ``o_avail_cells`` are printed
      - R5
+   * - ``deep_r5_full``
+     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 1,040 and ``REFILL_CELLS``
+       1,000 on classes 0 to 3, whose refill targets together exceed pool B.
+       Class 5 then enters spill mode with pool B held by them. Class 5 must
+       spill, ``o_avail_cells`` must never be negative and no frame is
+       dropped
+     - R5 against the S2 guarantee
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
        every class, then 10,000 frames of 65 bytes on all eight priorities.

@@ -444,7 +444,10 @@
   // class 5 stays on chip with pool B short, and the refill targets of
   // classes 0 to 3 leave less than two maximum frames beside them. Short local
   // releases of classes 0 to 3 keep their refill reads in flight.
-  task automatic test_deep_r5_reserve();
+  // With full set, the refill targets of classes 0 to 3 exceed pool B, so
+  // class 5 enters spill mode with pool B held by them and its refill
+  // guarantee has no free cells behind it.
+  task automatic test_deep_r5_reserve(bit full);
     int     starts = 0;
     int     starts_refilling = 0;
     int     starts_short = 0;
@@ -462,7 +465,8 @@
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
-    spill = refill + 30;
+    if (full) refill = 1000;
+    spill = refill + (full ? 40 : 30);
     void'($value$plusargs("R5_SPILL=%d", spill));
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(MAX_FRAME_CELLS));
@@ -519,7 +523,9 @@
     $display("deep r5 reserve: least pool B o_avail_cells %0d, least free %0d, %0d cycles with o_avail_cells below zero, %0d of them with only classes 0 to 3 spilling, %0d class 5 frames spilled",
              gtm_pool_probe_pkg::least_avail, gtm_pool_probe_pkg::least_free, gtm_pool_probe_pkg::below_zero,
              clean_below, spilled5);
-    if (starts_short == 0) tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
+    if (!full && starts_short == 0)
+      tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
+    if (full && spilled5 == 0) tb_error("class 5 never spilled");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
     pause_classes(8'h0F, 0);
     drain(300_000);
@@ -613,8 +619,8 @@
         test_deep_r1_eight();
         report();
       end
-      "deep_r5_reserve": begin
-        test_deep_r5_reserve();
+      "deep_r5_reserve", "deep_r5_full": begin
+        test_deep_r5_reserve(test_name == "deep_r5_full");
         report();
       end
       "deep_line_rate_small": begin

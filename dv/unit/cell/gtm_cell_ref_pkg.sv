@@ -98,6 +98,7 @@ package gtm_cell_ref_pkg;
     int cells_read;
     int wr1_appended;
     int wr1_err_read;
+    int wr1_append_latency;  // most cycles from a writer-1 EOF to its o_wr1_append
 
     function new(int cells, int frame);
       num_cells   = cells;
@@ -201,10 +202,11 @@ package gtm_cell_ref_pkg;
     endfunction
 
     // WRITER-1 APPEND EVENT
-    function string wr1_append(int cls, int bytes);
+    function string wr1_append(int cls, int bytes, int cycle);
       int id;
       if (wr1_pending.size() == 0) return $sformatf("o_wr1_append class %0d with no writer-1 frame ended", cls);
       id = wr1_pending.pop_front();
+      if (cycle - wr1_pending_eof[0] > wr1_append_latency) wr1_append_latency = cycle - wr1_pending_eof[0];
       void'(wr1_pending_eof.pop_front());
       foreach (queue[cls][i]) begin
         if (queue[cls][i].frame.id == id) begin

@@ -171,6 +171,8 @@ module tb_cell;
   int     check_from;  // first cycle whose outputs are checked against the window
   int     window_checks;
   int     widest_gap;  // most cells seen neither free nor in a class
+  int     ready_latency;  // most cycles from a head frame's EOF to o_class_ready
+  bit [NUM_CLASSES-1:0] ready_last;
 
   // HELPERS
   bit running;
@@ -372,7 +374,7 @@ module tb_cell;
 
     // writer-1 appends in EOF order, each within APPEND_BOUND of its EOF
     if (wr1_append.valid) begin
-      msg = model.wr1_append(int'(wr1_append.cls), int'(wr1_append.bytes));
+      msg = model.wr1_append(int'(wr1_append.cls), int'(wr1_append.bytes), cycle);
       if (msg != "") fail(msg);
       wr1_lock[wr1_append.cls]--;
     end
@@ -385,6 +387,10 @@ module tb_cell;
 
     // class ready and head length against the model's head frame
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_ready[c] && !ready_last[c] && cycle - model.head_eof_cycle(c) > ready_latency) begin
+        ready_latency = cycle - model.head_eof_cycle(c);
+      end
+      ready_last[c] = class_ready[c];
       if (class_ready[c] && !model.head_ready(c)) begin
         fail($sformatf("o_class_ready[%0d] with no appended frame (%0d ended)", c, model.frames_waiting(c)));
       end
@@ -1039,6 +1045,8 @@ module tb_cell;
     rd_en_pct        = 100;
     rd_cmd_pct       = 50;
     window_checks    = 0;
+    ready_latency    = 0;
+    ready_last       = '0;
     widest_gap       = 0;
     wr1_lock_waits   = 0;
     wr1_mix          = 1'b0;
@@ -1079,6 +1087,8 @@ module tb_cell;
     $display("frames written %0d, errored and released %0d, read %0d, cells read %0d, window checks %0d, widest conservation gap %0d",
              model.frames_written, model.frames_scrapped, model.frames_read, model.cells_read,
              window_checks, widest_gap);
+    $display("most cycles from EOF to o_class_ready %0d, to o_wr1_append %0d", ready_latency,
+             model.wr1_append_latency);
     if (window_checks == 0) fail("no occupancy output was checked");
     if (model.frames_read == 0) fail("no frame was read");
     if (!failed) $display("TEST PASSED");
