@@ -297,6 +297,13 @@ Tests in make test-top
        spill, ``o_avail_cells`` must never be negative and no frame is
        dropped
      - R5 against the S2 guarantee
+   * - ``deep_r5_race``
+     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 972 and ``REFILL_CELLS``
+       948, and releases of up to 600 cycles, so class 5 starts with
+       ``o_avail_cells`` close to one maximum frame. At least one class 5 SOF
+       must find ``o_avail_cells`` under 144 with refill reads outstanding,
+       ``o_avail_cells`` must never be negative and no frame is dropped
+     - R5, admission and refill acting on the same stale room
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
        every class, then 10,000 frames of 65 bytes on all eight priorities.

@@ -446,8 +446,10 @@
   // releases of classes 0 to 3 keep their refill reads in flight.
   // With full set, the refill targets of classes 0 to 3 exceed pool B, so
   // class 5 enters spill mode with pool B held by them and its refill
-  // guarantee has no free cells behind it.
-  task automatic test_deep_r5_reserve(bit full);
+  // guarantee has no free cells behind it. With race set, the targets leave
+  // class 5 starting with o_avail_cells close to one maximum frame, so refill
+  // reads issued in the cycles before its reservation shows can overlap it.
+  task automatic test_deep_r5_reserve(bit full, bit race);
     int     starts = 0;
     int     starts_refilling = 0;
     int     starts_short = 0;
@@ -461,13 +463,21 @@
     int     release_max = 300;
     int     hold_max = 3000;
     longint last_refresh;
+    spill = 960;
+    if (full) begin
+      refill = 1000;
+      spill  = 1040;
+    end
+    if (race) begin
+      refill      = 948;
+      spill       = 972;
+      release_max = 600;
+    end
     void'($value$plusargs("R5_REFILL=%d", refill));
+    void'($value$plusargs("R5_SPILL=%d", spill));
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
-    if (full) refill = 1000;
-    spill = refill + (full ? 40 : 30);
-    void'($value$plusargs("R5_SPILL=%d", spill));
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(MAX_FRAME_CELLS));
     model.cfg.spill.reserve_cells = CELL_CNT_W'(MAX_FRAME_CELLS);
@@ -525,6 +535,8 @@
              clean_below, spilled5);
     if (!full && starts_short == 0)
       tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
+    if (race && starts_below_max == 0)
+      tb_error("no class 5 frame started in pool B with o_avail_cells below one maximum frame");
     if (full && spilled5 == 0) tb_error("class 5 never spilled");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
     pause_classes(8'h0F, 0);
@@ -619,8 +631,8 @@
         test_deep_r1_eight();
         report();
       end
-      "deep_r5_reserve", "deep_r5_full": begin
-        test_deep_r5_reserve(test_name == "deep_r5_full");
+      "deep_r5_reserve", "deep_r5_full", "deep_r5_race": begin
+        test_deep_r5_reserve(test_name == "deep_r5_full", test_name == "deep_r5_race");
         report();
       end
       "deep_line_rate_small": begin
