@@ -206,6 +206,13 @@ drain-through frames, plus the unused guarantee ``max(0, 152 − cells − resv)
 of every class whose ring is not caught up. The four cells of margin in the
 pool B rule cover that delay and ``AVAIL_LAT``.
 
+The two class conditions are registered, so they are one cycle old at the
+pick. That is safe because a class's ``cells + resv`` only grows through its
+own reads, and the four-cycle spacing lets each read reach the registers
+before the next pick. The pool B rule is taken in the cycle of the pick. The
+read reaches the tracker and the address queue one cycle after the pick, so
+``ARVALID`` rises two cycles after it at the earliest.
+
 Because reads reserve eight cells whatever they carry, one class can keep at
 most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. With the minimum of 152
 that is 19 reads, which does not cover a 500 ns read latency at 100 Gb/s for a
@@ -233,6 +240,13 @@ loads the next, which for the same class is the burst after the head, taken
 only when it landed without error and with a good header. It keeps a parse
 state and a partly filled cell per class, so it switches class at every burst.
 A tag is free again when its burst has been unpacked.
+
+Read data is registered before the tag table is looked up, so a beat counts
+as landed one cycle after its handshake. The two oldest bursts of each class
+are kept in registers, which is what the unpacker sees, and the tag table is
+read only for the third burst of a class when its head is done. The unpacker
+checks every lane of a burst as a record header when the burst starts and
+keeps the results for the steps that follow.
 
 Drain-through and leaving spill mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -406,7 +420,7 @@ Latencies and counts
    * - ``o_ret`` after ``i_pb_append``
      - 1 cycle
    * - ``o_evt`` after the event
-     - 1 cycle
+     - 1 cycle (``rd_err``: 2 cycles after the last beat of the burst)
    * - Failed-write list
      - 4 entries plus one range per class
    * - Reservation per read

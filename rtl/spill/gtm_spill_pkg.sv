@@ -51,28 +51,71 @@ package gtm_spill_pkg;
   } gtm_spill_tag_t;
 
   // HEADER FORMATS
-  function automatic logic [16:0] blk_check(input logic [46:0] h);
-    return h[16:0] ^ h[33:17] ^ {4'b0000, h[46:34]} ^ 17'h15A5A;
+  typedef struct packed {
+    logic [16:0]          check;     // 63:47
+    logic [MAP_W-1:0]     prev_map;  // lane i - 1 starts a record in the previous block
+    logic [LANE_W-1:0]    first;     // lane of the first record header, 0 if none
+    logic [7:0]           seq;       // block number mod 256
+    logic [CLASS_W-1:0]   cls;
+  } gtm_spill_blk_hdr_t;
+
+  typedef struct packed {
+    logic [15:0]          check;     // 63:48
+    logic [29:0]          rsvd;
+    logic                 err;
+    logic [CLASS_W-1:0]   cls;
+    logic [LEN_W-1:0]     len;       // client bytes
+  } gtm_spill_rec_hdr_t;
+
+  // Check code over the header bits below the check field
+  function automatic logic [16:0] blk_hdr_code(input logic [46:0] b);
+    return b[16:0] ^ b[33:17] ^ {4'b0000, b[46:34]} ^ 17'h15A5A;
   endfunction
 
-  function automatic logic [63:0] blk_header(input logic [CLASS_W-1:0] cls,
-                                             input logic [7:0] seq,
-                                             input logic [LANE_W-1:0] first,
-                                             input logic [MAP_W-1:0] prev_map);
-    logic [46:0] h;
-    h = {prev_map, first, seq, cls};
-    return {blk_check(h), h};
+  function automatic gtm_spill_blk_hdr_t blk_header(input logic [CLASS_W-1:0] cls,
+                                                    input logic [7:0] seq,
+                                                    input logic [LANE_W-1:0] first,
+                                                    input logic [MAP_W-1:0] prev_map);
+    gtm_spill_blk_hdr_t h;
+    h          = '0;
+    h.cls      = cls;
+    h.seq      = seq;
+    h.first    = first;
+    h.prev_map = prev_map;
+    h.check    = blk_hdr_code(h[46:0]);
+    return h;
   endfunction
 
-  function automatic logic [15:0] rec_check(input logic [47:0] h);
-    return h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3;
+  // Good block header: check, ring class and sequence as expected
+  function automatic logic blk_hdr_ok(input gtm_spill_blk_hdr_t h,
+                                      input logic [CLASS_W-1:0] cls,
+                                      input logic [7:0] seq);
+    return (h.check == blk_hdr_code(h[46:0]))
+           && (h.cls == cls)
+           && (h.seq == seq);
   endfunction
 
-  function automatic logic [63:0] rec_header(input logic [LEN_W-1:0] len,
-                                             input logic [CLASS_W-1:0] cls);
-    logic [47:0] h;
-    h = {30'd0, 1'b0, cls, len};
-    return {rec_check(h), h};
+  function automatic logic [15:0] rec_hdr_code(input logic [47:0] b);
+    return b[15:0] ^ b[31:16] ^ b[47:32] ^ 16'hA5C3;
+  endfunction
+
+  function automatic gtm_spill_rec_hdr_t rec_header(input logic [LEN_W-1:0] len,
+                                                    input logic [CLASS_W-1:0] cls);
+    gtm_spill_rec_hdr_t h;
+    h       = '0;
+    h.len   = len;
+    h.cls   = cls;
+    h.check = rec_hdr_code(h[47:0]);
+    return h;
+  endfunction
+
+  // Good record header: check, ring class and a client length in range
+  function automatic logic rec_hdr_ok(input gtm_spill_rec_hdr_t h,
+                                      input logic [CLASS_W-1:0] cls);
+    return (h.check == rec_hdr_code(h[47:0]))
+           && (h.cls == cls)
+           && (h.len >= LEN_W'(MIN_FRAME_BYTES))
+           && (h.len <= LEN_W'(MAX_FRAME_BYTES));
   endfunction
 
   // Lanes of a record, header included

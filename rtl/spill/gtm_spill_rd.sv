@@ -65,31 +65,61 @@ module gtm_spill_rd
   logic [NUM_CLASSES-1:0]                 rseg_ok_r;
   logic [NUM_CLASSES-1:0][OUT_W-1:0]      out_r;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    resv_r;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    late_r;        // change of last cycle not yet in resv_r
 
   // ELIGIBILITY
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    limit;
+  // The class conditions are registered, so they are a cycle old at the
+  // pick. Only the class's own read clears its data or segment condition, and
+  // its use grows through its own reads (drain-through needs its ring caught
+  // up, with nothing to read). The cool-down lets a read reach the registers
+  // before the next pick. The pool B rule is taken as it arrives, because COOL
+  // equals the reservation's delay into it.
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    limit_r;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    used;
   logic [NUM_CLASSES-1:0]                 has_data;
-  logic [NUM_CLASSES-1:0]                 room_ok;
-  logic [NUM_CLASSES-1:0]                 eligible;
   logic [NUM_CLASSES-1:0]                 need_look;
+  logic [NUM_CLASSES-1:0]                 data_r;        // unread data and its segment known
+  logic [NUM_CLASSES-1:0]                 below_r;       // below the class's refill limit
+  logic [NUM_CLASSES-1:0]                 inside_r;      // inside the class's guarantee
+  logic [NUM_CLASSES-1:0]                 room_ok;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    resv_now;
+  logic [NUM_CLASSES-1:0]                 eligible;
   logic                                   pool_ok;
 
   assign pool_ok = (i_pb_avail >= $signed(AVAIL_W'(BLOCK_CELLS + AVAIL_SLACK)));
 
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      limit_r[c] <= (i_refill_cells[c] < CELL_CNT_W'(GUARANTEE_CELLS))
+                    ? AVAIL_W'(GUARANTEE_CELLS) : AVAIL_W'(i_refill_cells[c]);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      limit[c] = (i_refill_cells[c] < CELL_CNT_W'(GUARANTEE_CELLS))
-                 ? AVAIL_W'(GUARANTEE_CELLS) : AVAIL_W'(i_refill_cells[c]);
-      used[c]  = AVAIL_W'(i_pb_class_cells[c]) + resv_r[c];
-      has_data[c]  = (rpos_r[c] != i_commit[c]);
-      room_ok[c]   = (used[c] < limit[c])
-                     && ((used[c] + AVAIL_W'(BLOCK_CELLS) <= AVAIL_W'(GUARANTEE_CELLS))
-                         || pool_ok);
-      need_look[c] = has_data[c] && !rseg_ok_r[c];
-      eligible[c]  = has_data[c] && rseg_ok_r[c] && room_ok[c];
-      o_class_room[c]  = limit[c] - used[c];
-      o_refill_held[c] = (AVAIL_W'(i_pb_class_cells[c]) + AVAIL_W'(BLOCK_CELLS) >= limit[c]);
+      resv_now[c]      = resv_r[c] + late_r[c];
+      used[c]          = AVAIL_W'(i_pb_class_cells[c]) + resv_now[c];
+      has_data[c]      = (rpos_r[c] != i_commit[c]);
+      need_look[c]     = has_data[c] && !rseg_ok_r[c];
+      room_ok[c]       = below_r[c]
+                         && (inside_r[c] || pool_ok);
+      eligible[c]      = data_r[c] && room_ok[c];
+      o_class_room[c]  = (limit_r[c] - resv_now[c]) - AVAIL_W'(i_pb_class_cells[c]);
+      o_refill_held[c] = (AVAIL_W'(i_pb_class_cells[c]) + AVAIL_W'(BLOCK_CELLS) >= limit_r[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_r   <= '0;
+      below_r  <= '0;
+      inside_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        data_r[c]   <= has_data[c] && rseg_ok_r[c];
+        below_r[c]  <= (used[c] < limit_r[c]);
+        inside_r[c] <= (used[c] + AVAIL_W'(BLOCK_CELLS) <= AVAIL_W'(GUARANTEE_CELLS));
+      end
     end
   end
 
@@ -98,6 +128,7 @@ module gtm_spill_rd
   logic [CLASS_W-1:0]  pick;
   logic                pick_valid;
   logic [2:0]          cool_r;
+  logic                issue;
   logic                ar_push_ready;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,31 +146,61 @@ module gtm_spill_rd
     end
   end
 
-  assign o_issue = pick_valid && i_tag_valid && ar_push_ready && (cool_r == '0);
+  assign issue = pick_valid && i_tag_valid && ar_push_ready && (cool_r == '0);
 
-  // Read of one block
-  gtm_spill_pos_t        cur;
-  gtm_spill_pos_t        commit_cur;
-  logic [LANE_W:0]       stop;
-  gtm_spill_pos_t        next_pos;
-  logic [HBM_ADDR_W-1:0] addr;
+  // NEXT READ OF EACH CLASS
+  // Worked out for every class from registers, so the pick only selects.
+  logic [NUM_CLASSES-1:0][LANE_W:0]  stop;
+  gtm_spill_pos_t [NUM_CLASSES-1:0]  next_pos;
+  logic [NUM_CLASSES-1:0]            at_commit;
+  logic [NUM_CLASSES-1:0]            seg_end;
 
   always_comb begin
-    cur        = rpos_r[pick];
-    commit_cur = i_commit[pick];
-    stop       = (commit_cur.blk == cur.blk) ? {1'b0, commit_cur.lane} : (LANE_W + 1)'(LANES);
-    next_pos   = (stop == (LANE_W + 1)'(LANES)) ? '{blk: cur.blk + 1'b1, lane: LANE_W'(1)}
-                                                : '{blk: cur.blk, lane: stop[LANE_W-1:0]};
-    addr       = i_hbm_base
-                 + {{(HBM_ADDR_W-SEG_IDX_W-16){1'b0}}, rseg_r[pick], cur.blk[BLK_IN_SEG_W-1:0], 8'd0};
-    o_issue_info       = '0;
-    o_issue_info.cls   = pick;
-    o_issue_info.seg   = rseg_r[pick];
-    o_issue_info.blk   = cur.blk;
-    o_issue_info.start = cur.lane;
-    o_issue_info.stop  = stop;
-    o_issue_info.at_commit = (next_pos == commit_cur);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      stop[c]      = (i_commit[c].blk == rpos_r[c].blk) ? {1'b0, i_commit[c].lane}
+                                                         : (LANE_W + 1)'(LANES);
+      next_pos[c]  = (stop[c] == (LANE_W + 1)'(LANES))
+                     ? '{blk: rpos_r[c].blk + 1'b1, lane: LANE_W'(1)}
+                     : '{blk: rpos_r[c].blk, lane: stop[c][LANE_W-1:0]};
+      at_commit[c] = (next_pos[c] == i_commit[c]);
+      seg_end[c]   = (next_pos[c].blk[BLK_IN_SEG_W-1:0] == '0) && (stop[c] == (LANE_W + 1)'(LANES));
+    end
   end
+
+  // ISSUE STAGE
+  // The read is handed to the tracker and the address queue a cycle after the
+  // pick. The tracker keeps offering the same tag until then, and the
+  // cool-down keeps the stage free for the next pick.
+  logic                  issue_r;
+  gtm_spill_tag_t        issue_info_r;
+  logic [HBM_ID_W-1:0]   issue_tag_r;
+  logic [HBM_ADDR_W-1:0] addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= 1'b0;
+    end else begin
+      issue_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      issue_tag_r            <= i_tag;
+      issue_info_r           <= '0;
+      issue_info_r.cls       <= pick;
+      issue_info_r.seg       <= rseg_r[pick];
+      issue_info_r.blk       <= rpos_r[pick].blk;
+      issue_info_r.start     <= rpos_r[pick].lane;
+      issue_info_r.stop      <= stop[pick];
+      issue_info_r.at_commit <= at_commit[pick];
+    end
+  end
+
+  assign o_issue      = issue_r;
+  assign o_issue_info = issue_info_r;
+  assign addr         = i_hbm_base + {{(HBM_ADDR_W-SEG_IDX_W-16){1'b0}}, issue_info_r.seg,
+                                      issue_info_r.blk[BLK_IN_SEG_W-1:0], 8'd0};
 
   gtm_fifo #(
     .WIDTH (HBM_ID_W + HBM_ADDR_W),
@@ -147,9 +208,9 @@ module gtm_spill_rd
   ) u_ar (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_push_valid (o_issue),
+    .i_push_valid (issue_r),
     .o_push_ready (ar_push_ready),
-    .i_push_data  ({i_tag, addr}),
+    .i_push_data  ({issue_tag_r, addr}),
     .o_pop_valid  (o_arvalid),
     .i_pop_ready  (i_arready),
     .o_pop_data   ({o_arid, o_araddr}),
@@ -179,22 +240,27 @@ module gtm_spill_rd
   assign o_passed_seg   = rseg_r[look_cls_r];
 
   // STATE UPDATES
+  // Drain reservations and finished bursts arrive late in the cycle, from the
+  // packer's dispatch and the unpacker's step. They are registered in late_r
+  // and added in resv_now, so every user sees the reservation of the cycle.
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_delta;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] late_delta;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       resv_delta[c] = '0;
-      if (o_issue && pick == CLASS_W'(c)) begin
+      late_delta[c] = '0;
+      if (issue && pick == CLASS_W'(c)) begin
         resv_delta[c] = resv_delta[c] + AVAIL_W'(BLOCK_CELLS);
-      end
-      if (i_drain_resv_valid && i_drain_resv_cls == CLASS_W'(c)) begin
-        resv_delta[c] = resv_delta[c] + AVAIL_W'(i_drain_resv_cells);
       end
       if (i_cell_written && i_cell_written_cls == CLASS_W'(c)) begin
         resv_delta[c] = resv_delta[c] - AVAIL_W'(1);
       end
+      if (i_drain_resv_valid && i_drain_resv_cls == CLASS_W'(c)) begin
+        late_delta[c] = late_delta[c] + AVAIL_W'(i_drain_resv_cells);
+      end
       if (i_tag_done && i_tag_done_cls == CLASS_W'(c)) begin
-        resv_delta[c] = resv_delta[c] - AVAIL_W'(BLOCK_CELLS) + AVAIL_W'(i_tag_done_cells);
+        late_delta[c] = late_delta[c] - AVAIL_W'(BLOCK_CELLS) + AVAIL_W'(i_tag_done_cells);
       end
     end
   end
@@ -208,21 +274,23 @@ module gtm_spill_rd
       rseg_ok_r   <= '0;
       out_r       <= '0;
       resv_r      <= '0;
+      late_r      <= '0;
       rr_r        <= '0;
       cool_r      <= '0;
       look_busy_r <= 1'b0;
       look_cls_r  <= '0;
     end else begin
-      cool_r <= o_issue ? 3'(COOL - 1) : ((cool_r != '0) ? cool_r - 3'd1 : cool_r);
+      cool_r <= issue ? 3'(COOL - 1) : ((cool_r != '0) ? cool_r - 3'd1 : cool_r);
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        resv_r[c] <= resv_r[c] + resv_delta[c];
-        out_r[c]  <= out_r[c] + OUT_W'(o_issue && pick == CLASS_W'(c))
+        resv_r[c] <= resv_now[c] + resv_delta[c];
+        late_r[c] <= late_delta[c];
+        out_r[c]  <= out_r[c] + OUT_W'(issue && pick == CLASS_W'(c))
                      - OUT_W'(i_tag_done && i_tag_done_cls == CLASS_W'(c));
       end
-      if (o_issue) begin
+      if (issue) begin
         rr_r         <= pick + 1'b1;
-        rpos_r[pick] <= next_pos;
-        if (next_pos.blk[BLK_IN_SEG_W-1:0] == '0 && stop == (LANE_W + 1)'(LANES)) begin
+        rpos_r[pick] <= next_pos[pick];
+        if (seg_end[pick]) begin
           rseg_ok_r[pick] <= 1'b0;
         end
       end
@@ -256,7 +324,7 @@ module gtm_spill_rd
       for (int c = 0; c < NUM_CLASSES; c++) begin
         held_r[c] <= (i_active[c] && (used[c] < AVAIL_W'(GUARANTEE_CELLS)))
                      ? AVAIL_W'(GUARANTEE_CELLS) - used[c] : '0;
-        resv_copy_r[c] <= resv_r[c];
+        resv_copy_r[c] <= resv_now[c];
       end
     end
   end
@@ -291,12 +359,20 @@ module gtm_spill_rd
   a_ar_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arvalid && !i_arready |=> o_arvalid && $stable(o_arid) && $stable(o_araddr));
   a_issue_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue |-> i_tag_valid);
+    issue |-> i_tag_valid);
+  a_issue_same_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_r |-> i_tag_valid && i_tag == issue_tag_r)
+  else $error("gtm_spill_rd: tracker offered another tag before the issue");
+  a_issue_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_r |-> ar_push_ready);
+  a_issue_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> has_data[pick] && rseg_ok_r[pick])
+  else $error("gtm_spill_rd: read issued on a stale class condition");
   a_no_read_past_commit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue |-> (commit_cur.blk != cur.blk) || (commit_cur.lane > cur.lane))
+    issue |-> (i_commit[pick].blk != rpos_r[pick].blk) || (i_commit[pick].lane > rpos_r[pick].lane))
   else $error("gtm_spill_rd: read past the committed pointer");
   a_resv_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !resv_r[0][AVAIL_W-1] && !resv_r[NUM_CLASSES-1][AVAIL_W-1])
+    !resv_now[0][AVAIL_W-1] && !resv_now[NUM_CLASSES-1][AVAIL_W-1])
   else $error("gtm_spill_rd: negative reservation");
   a_out_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tag_done |-> out_r[i_tag_done_cls] != '0);

@@ -88,7 +88,37 @@ module gtm_spill_trk
     end
   end
 
+  // READ DATA STAGE
+  // Beats are registered before the tag table is looked up, so the header
+  // check and the table updates start from flops.
+  logic                 land_r;
+  logic [HBM_ID_W-1:0]  land_tag_r;
+  logic [DATA_W-1:0]    land_data_r;
+  logic                 land_err_r;   // SLVERR or DECERR
+  logic                 land_last_r;
+
+  assign o_rready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_r <= 1'b0;
+    end else begin
+      land_r <= i_rvalid && o_rready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rvalid && o_rready) begin
+      land_tag_r  <= i_rid;
+      land_data_r <= i_rdata;
+      land_err_r  <= (i_rresp == 2'b10) || (i_rresp == 2'b11);
+      land_last_r <= i_rlast;
+    end
+  end
+
   // TAG TABLE
+  // Each table has one read port, so the per-class heads below carry copies
+  // of what the unpacker looks at.
   gtm_spill_tag_t                 info_r[TAGS];
   logic [TAGS-1:0]                complete_r;
   logic [TAGS-1:0]                rerr_r;
@@ -99,12 +129,23 @@ module gtm_spill_trk
 
   // Per-class lists in issue order
   logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  head_r;
+  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  second_r;
+  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  third_r;
   logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  tail_r;
   logic [NUM_CLASSES-1:0][TAG_CNT_W-1:0] count_r;
 
-  logic r_beat;
-  assign o_rready = 1'b1;
-  assign r_beat   = i_rvalid && o_rready;
+  // Block header checked as its first beat lands
+  gtm_spill_blk_hdr_t   land_hdr;
+  logic [CLASS_W-1:0]   land_cls;
+  logic [7:0]           land_seq;
+  logic                 land_first;
+  logic                 land_ok;
+
+  assign land_hdr   = land_data_r[63:0];
+  assign land_cls   = info_r[land_tag_r].cls;
+  assign land_seq   = info_r[land_tag_r].blk[7:0];
+  assign land_first = (beat_r[land_tag_r] == 2'd0);
+  assign land_ok    = blk_hdr_ok(land_hdr, land_cls, land_seq) && !land_err_r;
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
@@ -113,6 +154,10 @@ module gtm_spill_trk
     if (i_issue && count_r[i_issue_info.cls] != '0) begin
       next_r[tail_r[i_issue_info.cls]] <= o_tag;
     end
+    if (land_r && land_first) begin
+      hdr_ok_r[land_tag_r] <= land_ok;
+      map_r[land_tag_r]    <= land_hdr.prev_map;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -120,80 +165,134 @@ module gtm_spill_trk
       complete_r <= '0;
       rerr_r     <= '0;
       beat_r     <= '0;
-      head_r     <= '0;
-      tail_r     <= '0;
-      count_r    <= '0;
     end else begin
       if (i_issue) begin
         complete_r[o_tag] <= 1'b0;
         rerr_r[o_tag]     <= 1'b0;
         beat_r[o_tag]     <= '0;
-        tail_r[i_issue_info.cls] <= o_tag;
-        if (count_r[i_issue_info.cls] == '0) begin
-          head_r[i_issue_info.cls] <= o_tag;
-        end
       end
-      if (r_beat) begin
-        beat_r[i_rid] <= beat_r[i_rid] + 2'd1;
-        if (i_rresp == 2'b10 || i_rresp == 2'b11) begin
-          rerr_r[i_rid] <= 1'b1;
+      if (land_r) begin
+        beat_r[land_tag_r] <= beat_r[land_tag_r] + 2'd1;
+        if (land_err_r) begin
+          rerr_r[land_tag_r] <= 1'b1;
         end
-        if (i_rlast) begin
-          complete_r[i_rid] <= 1'b1;
+        if (land_last_r) begin
+          complete_r[land_tag_r] <= 1'b1;
         end
-      end
-      if (i_done) begin
-        if (count_r[i_done_cls] == TAG_CNT_W'(1)) begin
-          head_r[i_done_cls] <= o_tag;  // only matters when a tag is issued now
-        end else begin
-          head_r[i_done_cls] <= next_r[head_r[i_done_cls]];
-        end
-      end
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        count_r[c] <= count_r[c]
-                      + TAG_CNT_W'(i_issue && i_issue_info.cls == CLASS_W'(c))
-                      - TAG_CNT_W'(i_done && i_done_cls == CLASS_W'(c));
       end
     end
   end
 
-  // Block header checked as its first beat lands
-  logic [63:0]     land_hdr;
-  logic [CLASS_W-1:0] land_cls;
-  logic [7:0]         land_seq;
-  logic            land_ok;
+  // PER-CLASS HEAD AND SECOND
+  // The two oldest bursts of each class are kept in registers. When the head
+  // is done the second moves up and the third is read from the tag table, the
+  // only table read that depends on a class.
+  typedef struct packed {
+    gtm_spill_tag_t      info;
+    logic                complete;
+    logic                rerr;
+    logic                hdr_ok;
+    logic [MAP_W-1:0]    map;
+  } slot_t;
 
-  assign land_hdr  = i_rdata[63:0];
-  assign land_cls  = info_r[i_rid].cls;
-  assign land_seq  = info_r[i_rid].blk[7:0];
-  assign land_ok   = (blk_check(land_hdr[46:0]) == land_hdr[63:47])
-                     && (land_hdr[2:0] == land_cls)
-                     && (land_hdr[10:3] == land_seq)
-                     && (i_rresp == 2'b00 || i_rresp == 2'b01);
+  slot_t [NUM_CLASSES-1:0]  head_slot_r;
+  slot_t [NUM_CLASSES-1:0]  second_slot_r;
+  slot_t [NUM_CLASSES-1:0]  head_slot;
+  slot_t [NUM_CLASSES-1:0]  second_slot;
+  slot_t                    third_slot;
+  slot_t                    issue_slot;
+  logic [HBM_ID_W-1:0]      done_third;
+  logic [NUM_CLASSES-1:0]   issue_c;
+  logic [NUM_CLASSES-1:0]   done_c;
+  logic [NUM_CLASSES-1:0][TAG_CNT_W-1:0] kept;  // bursts left ahead of an issued one
 
-  always_ff @(posedge i_clk) begin
-    if (r_beat && beat_r[i_rid] == 2'd0) begin
-      hdr_ok_r[i_rid] <= land_ok;
-      map_r[i_rid]    <= land_hdr[46:16];
+  function automatic slot_t landed(input slot_t s, input logic [HBM_ID_W-1:0] tag);
+    slot_t t;
+    t = s;
+    if (land_r && land_tag_r == tag) begin
+      t.complete = s.complete || land_last_r;
+      t.rerr     = s.rerr || land_err_r;
+      if (land_first) begin
+        t.hdr_ok = land_ok;
+        t.map    = land_hdr.prev_map;
+      end
     end
-  end
+    return t;
+  endfunction
 
-  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0] second;
+  assign done_third = third_r[i_done_cls];
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      second[c]           = next_r[head_r[c]];
-      o_head_ready[c]     = (count_r[c] != '0) && complete_r[head_r[c]];
-      o_head_bad[c]       = !hdr_ok_r[head_r[c]] || rerr_r[head_r[c]];
-      o_head_blk[c]       = info_r[head_r[c]].blk;
+      issue_c[c]     = i_issue && (i_issue_info.cls == CLASS_W'(c));
+      done_c[c]      = i_done && (i_done_cls == CLASS_W'(c));
+      kept[c]        = count_r[c] - TAG_CNT_W'(done_c[c]);
+      head_slot[c]   = landed(head_slot_r[c], head_r[c]);
+      second_slot[c] = landed(second_slot_r[c], second_r[c]);
+    end
+    third_slot = landed('{info:     info_r[done_third],
+                          complete: complete_r[done_third],
+                          rerr:     rerr_r[done_third],
+                          hdr_ok:   hdr_ok_r[done_third],
+                          map:      map_r[done_third]}, done_third);
+    issue_slot          = '0;
+    issue_slot.info     = i_issue_info;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r        <= '0;
+      second_r      <= '0;
+      third_r       <= '0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      head_slot_r   <= '0;
+      second_slot_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        // Landing and the move up when the head is done
+        if (done_c[c]) begin
+          head_r[c]        <= second_r[c];
+          second_r[c]      <= third_r[c];
+          third_r[c]       <= next_r[third_r[c]];
+          head_slot_r[c]   <= second_slot[c];
+          second_slot_r[c] <= third_slot;
+        end else begin
+          head_slot_r[c]   <= head_slot[c];
+          second_slot_r[c] <= second_slot[c];
+        end
+
+        // New burst at the end of the list
+        if (issue_c[c]) begin
+          tail_r[c] <= o_tag;
+          if (kept[c] == TAG_CNT_W'(0)) begin
+            head_r[c]      <= o_tag;
+            head_slot_r[c] <= issue_slot;
+          end else if (kept[c] == TAG_CNT_W'(1)) begin
+            second_r[c]      <= o_tag;
+            second_slot_r[c] <= issue_slot;
+          end else if (kept[c] == TAG_CNT_W'(2)) begin
+            third_r[c] <= o_tag;
+          end
+        end
+
+        count_r[c] <= count_r[c] + TAG_CNT_W'(issue_c[c]) - TAG_CNT_W'(done_c[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_head_ready[c]     = (count_r[c] != '0) && head_slot_r[c].complete;
+      o_head_bad[c]       = !head_slot_r[c].hdr_ok || head_slot_r[c].rerr;
+      o_head_blk[c]       = head_slot_r[c].info.blk;
       o_has_next[c]       = (count_r[c] > TAG_CNT_W'(1));
-      o_next_wait[c]      = o_has_next[c] && !complete_r[second[c]];
-      o_next_map_valid[c] = o_has_next[c] && complete_r[second[c]] && hdr_ok_r[second[c]]
-                            && !rerr_r[second[c]]
-                            && (info_r[second[c]].blk == info_r[head_r[c]].blk + 1'b1);
-      o_next_map[c]       = map_r[second[c]];
-      o_second_ok[c]      = o_has_next[c] && complete_r[second[c]] && hdr_ok_r[second[c]]
-                            && !rerr_r[second[c]];
+      o_next_wait[c]      = o_has_next[c] && !second_slot_r[c].complete;
+      o_second_ok[c]      = o_has_next[c] && second_slot_r[c].complete
+                            && second_slot_r[c].hdr_ok && !second_slot_r[c].rerr;
+      o_next_map_valid[c] = o_second_ok[c]
+                            && (second_slot_r[c].info.blk == head_slot_r[c].info.blk + 1'b1);
+      o_next_map[c]       = second_slot_r[c].map;
     end
   end
 
@@ -208,6 +307,8 @@ module gtm_spill_trk
   logic [ROWS-1:0][DATA_W-1:0]    bank_rdata;
   logic                           loading_r;
   logic [HBM_ID_W-1:0]            load_tag_r;
+  gtm_spill_tag_t                 load_info_r;
+  logic                           load_rerr_r;
   logic [ROWS-1:0]                load_left_r;
   logic [ROWS-1:0]                load_got_r;
   logic [ROWS-1:0]                bank_re_r;
@@ -215,7 +316,7 @@ module gtm_spill_trk
 
   always_comb begin
     for (int b = 0; b < ROWS; b++) begin
-      bank_we[b] = r_beat && (beat_r[i_rid] == 2'(b));
+      bank_we[b] = land_r && (beat_r[land_tag_r] == 2'(b));
       bank_re[b] = loading_r && load_left_r[b] && !bank_we[b];
       bank_en[b] = bank_we[b] || bank_re[b];
     end
@@ -229,8 +330,8 @@ module gtm_spill_trk
       .i_clk   (i_clk),
       .i_en    (bank_en[b]),
       .i_we    (bank_we[b]),
-      .i_addr  (bank_we[b] ? i_rid : load_tag_r),
-      .i_wdata (i_rdata),
+      .i_addr  (bank_we[b] ? land_tag_r : load_tag_r),
+      .i_wdata (land_data_r),
       .o_rdata (bank_rdata[b])
     );
   end
@@ -260,9 +361,12 @@ module gtm_spill_trk
     end
   end
 
+  // A loaded burst has landed whole, so its copy cannot change any more
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      load_tag_r <= i_load_second ? second[i_load_cls] : head_r[i_load_cls];
+      load_tag_r  <= i_load_second ? second_r[i_load_cls] : head_r[i_load_cls];
+      load_info_r <= i_load_second ? second_slot_r[i_load_cls].info : head_slot_r[i_load_cls].info;
+      load_rerr_r <= i_load_second ? second_slot_r[i_load_cls].rerr : head_slot_r[i_load_cls].rerr;
     end
     for (int b = 0; b < ROWS; b++) begin
       if (bank_re_r[b]) begin
@@ -272,25 +376,48 @@ module gtm_spill_trk
   end
 
   assign o_burst      = burst_r;
-  assign o_burst_info = info_r[load_tag_r];
-  assign o_burst_rerr = rerr_r[load_tag_r];
-  assign o_rd_err     = r_beat && i_rlast && (rerr_r[i_rid] || i_rresp == 2'b10 || i_rresp == 2'b11);
-  assign o_busy       = (|count_r) || loading_r || o_burst_valid;
+  assign o_burst_info = load_info_r;
+  assign o_burst_rerr = load_rerr_r;
+  assign o_rd_err     = land_r && land_last_r && (rerr_r[land_tag_r] || land_err_r);
+  assign o_busy       = (|count_r) || land_r || loading_r || o_burst_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rid_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_beat |-> !complete_r[i_rid])
+    land_r |-> !complete_r[land_tag_r])
   else $error("gtm_spill_trk: read data for a tag that is not outstanding");
   a_rlast_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_beat |-> (i_rlast == (beat_r[i_rid] == 2'd3)))
+    land_r |-> (land_last_r == (beat_r[land_tag_r] == 2'd3)))
   else $error("gtm_spill_trk: burst is not four beats");
+  a_issue_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue |-> o_tag_valid);
   a_load_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load |-> (i_load_second ? o_second_ok[i_load_cls] : o_head_ready[i_load_cls]) && !loading_r);
   a_done_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done |-> count_r[i_done_cls] != '0);
   a_recycle_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     recycle_push |-> recycle_ready);
+
+  // The copies follow the table
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_copy_checks
+    a_second_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[c] > TAG_CNT_W'(1) |-> second_r[c] == next_r[head_r[c]]);
+    a_third_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[c] > TAG_CNT_W'(2) |-> third_r[c] == next_r[second_r[c]]);
+    a_head_copy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[c] != '0 |-> head_slot_r[c].complete == complete_r[head_r[c]]
+                           && head_slot_r[c].rerr == rerr_r[head_r[c]]
+                           && head_slot_r[c].info == info_r[head_r[c]]
+                           && (!head_slot_r[c].complete
+                               || head_slot_r[c].hdr_ok == hdr_ok_r[head_r[c]]));
+    a_second_copy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[c] > TAG_CNT_W'(1) |-> second_slot_r[c].complete == complete_r[second_r[c]]
+                                     && second_slot_r[c].rerr == rerr_r[second_r[c]]
+                                     && second_slot_r[c].info == info_r[second_r[c]]
+                                     && (!second_slot_r[c].complete
+                                         || (second_slot_r[c].hdr_ok == hdr_ok_r[second_r[c]]
+                                             && second_slot_r[c].map == map_r[second_r[c]])));
+  end
 `endif
 
 endmodule

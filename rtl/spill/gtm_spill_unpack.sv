@@ -115,7 +115,7 @@ module gtm_spill_unpack
   gtm_spill_tag_t           new_info;
   logic [CLASS_W-1:0]       new_cls;
   logic [ROWS*DATA_W-1:0]   burst_r;
-  logic [63:0]              blk_hdr;
+  gtm_spill_blk_hdr_t       blk_hdr;
   logic                     blk_good;
   logic [FAIL_ENTRIES-1:0]  fail_hit;
   logic                     range_hit;
@@ -128,9 +128,7 @@ module gtm_spill_unpack
   assign new_info = i_burst_info;
   assign new_cls  = new_info.cls;
   assign blk_hdr  = i_burst[LANE_BITS-1:0];
-  assign blk_good = (blk_check(blk_hdr[46:0]) == blk_hdr[63:47])
-                    && (blk_hdr[2:0] == new_cls)
-                    && (blk_hdr[10:3] == new_info.blk[7:0]);
+  assign blk_good = blk_hdr_ok(blk_hdr, new_cls, new_info.blk[7:0]);
 
   always_comb begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
@@ -162,6 +160,84 @@ module gtm_spill_unpack
     if (!i_next_map_valid[new_cls]) begin
       load_map       = cap_map_r;
       load_map_valid = cap_valid_r;
+    end
+  end
+
+  // PER-LANE RECORD CHECKS
+  // Every lane is checked as a record header when the burst starts, so a step
+  // only selects its lane's results. The fit against the start map matters
+  // only in a bad block, whose starts are the map.
+  logic [LANES-1:0]                   new_good;
+  logic [LANES-1:0][REC_LANES_W-1:0]  new_pay;    // payload lanes of the record
+  logic [LANES-1:0]                   new_fits;
+  logic [LANES-1:0]                   new_starts;
+  logic [LANES-1:0]                   lane_good_r;
+  logic [LANES-1:0][REC_LANES_W-1:0]  lane_pay_r;
+  logic [LANES-1:0]                   lane_fits_r;
+  logic [LANES-1:0]                   new_err;
+  logic [LANES-1:0]                   lane_err_r;
+  logic [LANES-1:0]                   after_found;  // a known start lies past lane i
+  logic [LANES-1:0][LANE_W-1:0]       after_lane;   // the first one
+  logic [LANES-1:0]                   after_found_prev;
+  logic [LANES-1:0][LANE_W-1:0]       after_lane_prev;
+
+  // First known start past each lane, by doubling the span searched
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      after_found[i] = (i < LANES - 1) && new_starts[(i + 1) % LANES];
+      after_lane[i]  = LANE_W'(i + 1);
+    end
+    for (int b = 0; b < LANE_W; b++) begin
+      after_found_prev = after_found;
+      after_lane_prev  = after_lane;
+      for (int i = 0; i < LANES; i++) begin
+        if (!after_found_prev[i] && (i + (1 << b) < LANES)) begin
+          after_found[i] = after_found_prev[(i + (1 << b)) % LANES];
+          after_lane[i]  = after_lane_prev[(i + (1 << b)) % LANES];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    new_starts = '0;
+    if (load_map_valid) begin
+      new_starts[LANES-1:1] = load_map;
+    end
+    for (int i = 1; i < LANES; i++) begin
+      if ((LANE_W + 1)'(i) >= new_info.stop) begin
+        new_starts[i] = 1'b0;
+      end
+    end
+    new_good    = '0;
+    new_pay     = '0;
+    new_fits    = '0;
+    new_err     = '0;
+    for (int i = 1; i < LANES; i++) begin
+      gtm_spill_rec_hdr_t   hdr;
+      logic [REC_LANES_W:0] rec_end;
+
+      hdr        = i_burst[i*LANE_BITS+:LANE_BITS];
+      new_good[i] = rec_hdr_ok(hdr, new_cls);
+      new_pay[i]  = REC_LANES_W'((hdr.len + LEN_W'(7)) >> 3);
+      new_err[i]  = hdr.err;
+      rec_end     = (REC_LANES_W + 1)'(i) + (REC_LANES_W + 1)'(rec_lanes(hdr.len));
+      if (after_found[i]) begin
+        new_fits[i] = (rec_end == (REC_LANES_W + 1)'(after_lane[i]));
+      end else if (new_info.at_commit) begin
+        new_fits[i] = (rec_end == (REC_LANES_W + 1)'(new_info.stop));
+      end else begin
+        new_fits[i] = (rec_end >= (REC_LANES_W + 1)'(LANES));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      lane_good_r <= new_good;
+      lane_pay_r  <= new_pay;
+      lane_fits_r <= new_fits;
+      lane_err_r  <= new_err;
     end
   end
 
@@ -228,7 +304,10 @@ module gtm_spill_unpack
   end
 
   // ONE STEP OF THE CURRENT BURST
-  logic [LANE_BITS-1:0]   rec_hdr;
+  // Only the length is taken in a step, the rest was checked at the start
+  /* verilator lint_off UNUSEDSIGNAL */
+  gtm_spill_rec_hdr_t     rec_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LEN_W-1:0]       rec_len;
   logic                   rec_good;
   logic                   expect_hdr;
@@ -254,17 +333,18 @@ module gtm_spill_unpack
   logic [LANE_W:0]        skip_n;
   logic                   burst_done;
 
-  assign rec_hdr    = burst_r[p_r[LANE_W-1:0]*LANE_BITS+:LANE_BITS];
-  assign rec_len    = rec_hdr[LEN_W-1:0];
-  assign rec_good   = (rec_check(rec_hdr[47:0]) == rec_hdr[63:48])
-                      && (rec_hdr[16:14] == cls)
-                      && (rec_len >= LEN_W'(MIN_FRAME_BYTES))
-                      && (rec_len <= LEN_W'(MAX_FRAME_BYTES));
+  logic [LANE_W-1:0]      p_lane;
+  logic                   at_start;    // p is a known record start
+
+  assign p_lane     = p_r[LANE_W-1:0];
+  assign rec_hdr    = burst_r[p_lane*LANE_BITS+:LANE_BITS];
+  assign rec_len    = rec_hdr.len;
+  assign rec_good   = lane_good_r[p_lane];
+  assign at_start   = starts[{1'b0, p_lane}];
+
   // Next known start after the current lane
   logic [LANE_W:0]        s1;
   logic                   s1_found;
-  logic [REC_LANES_W:0]   rec_end;
-  logic                   rec_fits;   // a header in a bad block agrees with the start map
 
   always_comb begin
     s1       = info.stop;
@@ -275,23 +355,14 @@ module gtm_spill_unpack
         s1_found = 1'b1;
       end
     end
-    rec_end = (REC_LANES_W + 1)'(p_r) + (REC_LANES_W + 1)'(rec_lanes(rec_len));
-    if (s1_found) begin
-      rec_fits = (rec_end == (REC_LANES_W + 1)'(s1));
-    end else if (info.at_commit) begin
-      rec_fits = (rec_end == (REC_LANES_W + 1)'(info.stop));
-    end else begin
-      rec_fits = (rec_end >= (REC_LANES_W + 1)'(LANES));
-    end
   end
 
   // A header in a bad block is used only when its length lands on the next
   // known start. Otherwise the record is delimited by the start map alone.
   assign expect_hdr = !lost_r[cls] && !blind_r[cls] && (rem_r[cls] == '0);
   assign take_hdr   = expect_hdr && rec_good
-                      && (!bad_r || (map_valid_r && p_start_found && (p_start == p_r) && rec_fits));
-  assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && p_start_found
-                      && (p_start == p_r);
+                      && (!bad_r || (map_valid_r && at_start && lane_fits_r[p_lane]));
+  assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && at_start;
   assign lose       = expect_hdr && !take_hdr && !take_blind;
   assign blind_eff  = blind_r[cls] || take_blind;
 
@@ -301,9 +372,9 @@ module gtm_spill_unpack
 
   always_comb begin
     q        = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
-    rem_eff  = take_hdr ? REC_LANES_W'((rec_len + LEN_W'(7)) >> 3) : rem_r[cls];
+    rem_eff  = take_hdr ? lane_pay_r[p_lane] : rem_r[cls];
     left_eff = take_hdr ? rec_len : left_r[cls];
-    err_eff  = take_hdr ? rec_hdr[17] : (err_r[cls] || take_blind);
+    err_eff  = take_hdr ? lane_err_r[p_lane] : (err_r[cls] || take_blind);
     limit    = blind_eff ? q_start - q : info.stop - q;
     n = 4'd8 - 4'(fill_r[cls]);
     if (!blind_eff && ({1'b0, rem_eff} < 12'(n))) begin
@@ -317,9 +388,25 @@ module gtm_spill_unpack
     end
   end
 
+  // Lanes are rotated from registers, one lane further when a header is
+  // taken. The rotation is a log shifter, of which only the lanes used are kept.
+  logic [LANE_W-1:0]                     rotate;
+  logic [LANES-1:0][LANE_BITS-1:0]       rotated;
+  logic [LANES-1:0][LANE_BITS-1:0]       rotated_prev;
+
   always_comb begin
+    rotate  = p_lane - LANE_W'(fill_r[cls]);
+    rotated = burst_r;
+    for (int b = LANE_W - 1; b >= 0; b--) begin
+      rotated_prev = rotated;
+      for (int k = 0; k < LANES; k++) begin
+        if (rotate[b]) begin
+          rotated[k] = rotated_prev[(k + (1 << b)) % LANES];
+        end
+      end
+    end
     for (int k = 0; k < ROW_LANES; k++) begin
-      lanes[k] = burst_r[LANE_W'(q[LANE_W-1:0] - LANE_W'(fill_r[cls]) + LANE_W'(k))*LANE_BITS+:LANE_BITS];
+      lanes[k] = (take_hdr || take_blind) ? rotated[k+1] : rotated[k];
       cell_new[k*LANE_BITS+:LANE_BITS] =
           ((4'(k) >= 4'(fill_r[cls])) && (4'(k) < 4'(fill_r[cls]) + n))
           ? lanes[k] : cell_r[cls][k*LANE_BITS+:LANE_BITS];
@@ -343,7 +430,7 @@ module gtm_spill_unpack
   logic defer;
 
   assign held_emit = held_r[cls] && !lost_r[cls];
-  assign held_eof  = held_emit && p_start_found && (p_start == p_r);
+  assign held_eof  = held_emit && at_start;
   assign defer     = blind_eff && !eof && (4'(fill_r[cls]) + n == 4'd8)
                      && (q + (LANE_W + 1)'(n) == info.stop);
   assign emit      = held_emit
@@ -425,7 +512,7 @@ module gtm_spill_unpack
         active_r    <= 1'b1;
         bad_r       <= i_burst_rerr || !blk_good || (|fail_hit) || range_hit;
         map_valid_r <= load_map_valid;
-        first_r     <= blk_hdr[15:11];
+        first_r     <= blk_hdr.first;
         p_r         <= {1'b0, new_info.start};
         cells_r     <= '0;
         skip_r      <= '0;

@@ -85,7 +85,7 @@ module gtm_spill_wr
   logic [CLASS_W-1:0]   cur_cls_r;
   logic                 rd_valid_r;
   logic [1:0]           rd_row_r;
-  logic [63:0]          rd_header_r;
+  gtm_spill_blk_hdr_t   rd_header_r;
   logic [3:0]           w_count;
   logic                 w_push_ready;
   logic                 aw_push_ready;
@@ -147,7 +147,8 @@ module gtm_spill_wr
   logic              w_pop;
   logic [1:0]        w_beat_r;
 
-  assign w_data_in = (rd_row_r == 2'd0) ? {i_bs_rdata[DATA_W-1:64], rd_header_r} : i_bs_rdata;
+  assign w_data_in = (rd_row_r == 2'd0) ? {i_bs_rdata[DATA_W-1:$bits(gtm_spill_blk_hdr_t)], rd_header_r}
+                                        : i_bs_rdata;
 
   gtm_fifo #(
     .WIDTH      (DATA_W),
