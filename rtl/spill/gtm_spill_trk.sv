@@ -202,6 +202,7 @@ module gtm_spill_trk
   slot_t                    third_slot;
   slot_t                    issue_slot;
   logic [HBM_ID_W-1:0]      done_third;
+  logic [HBM_ID_W-1:0]      done_fourth;
   logic [NUM_CLASSES-1:0]   issue_c;
   logic [NUM_CLASSES-1:0]   done_c;
   logic [NUM_CLASSES-1:0][TAG_CNT_W-1:0] kept;  // bursts left ahead of an issued one
@@ -220,7 +221,8 @@ module gtm_spill_trk
     return t;
   endfunction
 
-  assign done_third = third_r[i_done_cls];
+  assign done_third  = third_r[i_done_cls];
+  assign done_fourth = next_r[done_third];
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -254,7 +256,7 @@ module gtm_spill_trk
         if (done_c[c]) begin
           head_r[c]        <= second_r[c];
           second_r[c]      <= third_r[c];
-          third_r[c]       <= next_r[third_r[c]];
+          third_r[c]       <= done_fourth;
           head_slot_r[c]   <= second_slot[c];
           second_slot_r[c] <= third_slot;
         end else begin
