@@ -1,13 +1,30 @@
+[tasks]
+conserve
+writer
+progress
+
 [options]
-mode bmc
-depth 11
+conserve: mode bmc
+conserve: depth 11
+writer: mode prove
+writer: depth 1
+progress: mode prove
+progress: depth 1
 
 [engines]
-abc bmc3
+conserve: abc bmc3
+writer: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+conserve: read_slang -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+writer: read_slang -DFORMAL -DFV_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+progress: read_slang -DFORMAL -DFV_PROGRESS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 prep -top fv_cell
+writer: chformal -assert -remove a:src=gtm_*
+writer: cutpoint w:u_dut.pend_done w:u_dut.wr1_room w:u_dut.avail_r w:u_dut.u_reader.head_valid_r
+progress: chformal -assert -remove a:src=gtm_*
+progress: cutpoint w:u_dut.wr_cell w:u_dut.wr1_room w:u_dut.u_reader.read_cell w:u_dut.u_reader.mid_frame w:u_dut.u_reader.cmd_valid w:u_dut.avail_r w:u_dut.u_reader.head_valid_r
 memory_map
 opt -fast
 opt_clean

@@ -3,7 +3,8 @@ module fv_cell
   import gtm_pkg::*;
 #(
   parameter int NUM_CELLS = 32,
-  parameter int FRAME_CELLS = 4
+  parameter int FRAME_CELLS = 4,
+  parameter int APPEND_BOUND = 24  // QUEUE_DEPTH * (AGE_LIMIT + 1) of gtm_cell
 ) (
   input logic               i_clk,
   input logic               i_rst_n,
@@ -19,10 +20,24 @@ module fv_cell
   input logic [CLASS_W-1:0] i_wr1_cls,
   input logic               i_deq_valid,
   input logic [CLASS_W-1:0] i_deq_class,
-  input logic               i_rd_en
+  input logic               i_rd_en,
+  input logic [CLASS_W-1:0] i_class  // class watched by the writer proof, any but fixed
 );
 
   localparam int FCELL_W = $clog2(FRAME_CELLS + 1);
+  localparam int HOLD_W = 6;  // LOCK_W of gtm_cell
+  localparam int IDX_W = $clog2(NUM_CELLS);
+  localparam int SEQ_W = 8;
+  localparam int PEND_DEPTH = 32;
+  localparam int AGE_W = 6;
+  localparam int AGE_LIMIT = 2;  // of gtm_cell_bank
+
+  // Fields of a pend_t entry of gtm_cell, from the top
+  localparam int PEND_W = CLASS_W + 2 + LEN_W + IDX_W + 2 * SEQ_W;
+  localparam int PEND_CLS_LSB = PEND_W - CLASS_W;
+  localparam int PEND_WRITER = PEND_CLS_LSB - 1;
+  localparam int PEND_SEQ1_LSB = 0;
+  localparam int PEND_SEQ0_LSB = SEQ_W;
 
   gtm_beat_t                              wr0_beat;
   gtm_beat_t                              wr1_beat;
@@ -32,6 +47,7 @@ module fv_cell
   logic                                   rd_valid;
   gtm_beat_t                              rd_beat;
   logic [NUM_CLASSES-1:0]                 class_ready;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_cells;
   logic [CELL_CNT_W-1:0]                  free_cells;
   logic [CELL_CNT_W-1:0]                  ext_resv;
@@ -73,6 +89,7 @@ module fv_cell
     .o_rd_valid    (rd_valid),
     .o_rd_beat     (rd_beat),
     .o_class_ready (class_ready),
+    .o_head_bytes  (head_bytes),
     .o_class_cells (class_cells),
     .o_free_cells  (free_cells),
     .i_ext_resv    (ext_resv),
@@ -80,53 +97,64 @@ module fv_cell
   );
 
   // ENVIRONMENT STATE
-  logic                    init_r = 1'b1;
-  logic [1:0]              open_r;
-  logic [1:0][CLASS_W-1:0] cls_r;
-  logic [1:0][FCELL_W-1:0] cnt_r;
-  logic [NUM_CLASSES-1:0][2:0] wr1_hold_r;  // writer-1 frames from SOF to append
-  logic [2:0]              wr0_sof_age_r;
-  logic [2:0]              wr1_sof_age_r;
-  logic                    wr1_wait_r;
-  logic [3:0]              wr1_fields_r;
-  logic [CLASS_W-1:0]      wr1_cls_r;
-  logic                    deq_wait_r;
-  logic [CLASS_W-1:0]      deq_class_r;
-  logic                    wr1_take;
+  logic                                 init_r = 1'b1;
+  logic                                 wr0_open_r;
+  logic [CLASS_W-1:0]                   wr0_cls_r;
+  logic [FCELL_W-1:0]                   wr0_cnt_r;
+  logic [NUM_CLASSES-1:0]               wr1_open_r;  // writer 1 may interleave classes
+  logic [NUM_CLASSES-1:0][FCELL_W-1:0]  wr1_cnt_r;
+  logic [NUM_CLASSES-1:0][HOLD_W-1:0]   wr1_busy_r;  // writer-1 frames from SOF to o_wr1_append
+  logic [2:0]                           wr1_sof_age_r;
+  logic                                 wr1_wait_r;
+  logic [3:0]                           wr1_fields_r;
+  logic [CLASS_W-1:0]                   wr1_cls_r;
+  logic                                 deq_wait_r;
+  logic [CLASS_W-1:0]                   deq_class_r;
+  logic                                 wr1_take;
+  logic                                 wr0_sof;
+  logic                                 wr1_sof;
 
   assign wr1_take = i_wr1_valid && wr1_ready;
+  assign wr0_sof  = i_wr0_valid && i_wr0_sof;
+  assign wr1_sof  = wr1_take && i_wr1_sof;
 
-  // The unpacker reserves the rest of its open frame, as the spill unit does.
-  assign ext_resv = open_r[1] ? CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(cnt_r[1]) : '0;
+  // The unpacker reserves the rest of each open frame, as the spill unit does
+  always_comb begin
+    ext_resv = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (wr1_open_r[c]) begin
+        ext_resv += CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(wr1_cnt_r[c]);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     if (!i_rst_n) begin
-      open_r        <= '0;
-      cls_r         <= '0;
-      cnt_r         <= '0;
-      wr1_hold_r    <= '0;
-      wr0_sof_age_r <= '1;
+      wr0_open_r    <= 1'b0;
+      wr0_cls_r     <= '0;
+      wr0_cnt_r     <= '0;
+      wr1_open_r    <= '0;
+      wr1_cnt_r     <= '0;
+      wr1_busy_r    <= '0;
       wr1_sof_age_r <= '1;
       wr1_wait_r    <= 1'b0;
       deq_wait_r    <= 1'b0;
     end else begin
       if (i_wr0_valid) begin
-        open_r[0] <= !i_wr0_eof;
-        cls_r[0]  <= i_wr0_cls;
-        cnt_r[0]  <= i_wr0_eof ? '0 : cnt_r[0] + 1'b1;
+        wr0_open_r <= !i_wr0_eof;
+        wr0_cls_r  <= i_wr0_cls;
+        wr0_cnt_r  <= i_wr0_eof ? '0 : wr0_cnt_r + 1'b1;
       end
       if (wr1_take) begin
-        open_r[1] <= !i_wr1_eof;
-        cls_r[1]  <= i_wr1_cls;
-        cnt_r[1]  <= i_wr1_eof ? '0 : cnt_r[1] + 1'b1;
+        wr1_open_r[i_wr1_cls] <= !i_wr1_eof;
+        wr1_cnt_r[i_wr1_cls]  <= i_wr1_eof ? '0 : wr1_cnt_r[i_wr1_cls] + 1'b1;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        wr1_hold_r[c] <= wr1_hold_r[c] + 3'(wr1_take && i_wr1_sof && i_wr1_cls == CLASS_W'(c))
-                       - 3'(wr1_append.valid && wr1_append.cls == CLASS_W'(c));
+        wr1_busy_r[c] <= wr1_busy_r[c] + HOLD_W'(wr1_sof && i_wr1_cls == CLASS_W'(c))
+                       - HOLD_W'(wr1_append.valid && wr1_append.cls == CLASS_W'(c));
       end
-      wr0_sof_age_r <= (i_wr0_valid && i_wr0_sof) ? '0 : ((wr0_sof_age_r == '1) ? '1 : wr0_sof_age_r + 1'b1);
-      wr1_sof_age_r <= (wr1_take && i_wr1_sof) ? '0 : ((wr1_sof_age_r == '1) ? '1 : wr1_sof_age_r + 1'b1);
+      wr1_sof_age_r <= wr1_sof ? '0 : ((wr1_sof_age_r == '1) ? '1 : wr1_sof_age_r + 1'b1);
       wr1_wait_r    <= i_wr1_valid && !wr1_ready;
       deq_wait_r    <= i_deq_valid && !deq_ready;
     end
@@ -136,27 +164,34 @@ module fv_cell
   end
 
   // ASSUMPTIONS
+  logic [CLASS_W-1:0] class_r;
+
+  always_ff @(posedge i_clk) begin
+    class_r <= i_class;
+  end
+
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
+    end else begin
+      assume (i_class == class_r);
     end
     if (i_rst_n) begin
       // well-formed frames of at most FRAME_CELLS cells
       if (i_wr0_valid) begin
-        assume (i_wr0_sof == !open_r[0]);
-        assume (i_wr0_sof || i_wr0_cls == cls_r[0]);
-        assume (i_wr0_eof || int'(cnt_r[0]) < FRAME_CELLS - 1);
+        assume (i_wr0_sof == !wr0_open_r);
+        assume (i_wr0_sof || i_wr0_cls == wr0_cls_r);
+        assume (i_wr0_eof || int'(wr0_cnt_r) < FRAME_CELLS - 1);
       end
       if (i_wr1_valid) begin
-        assume (i_wr1_sof == !open_r[1]);
-        assume (i_wr1_sof || i_wr1_cls == cls_r[1]);
-        assume (i_wr1_eof || int'(cnt_r[1]) < FRAME_CELLS - 1);
+        assume (i_wr1_sof == !wr1_open_r[i_wr1_cls]);
+        assume (i_wr1_eof || int'(wr1_cnt_r[i_wr1_cls]) < FRAME_CELLS - 1);
       end
 
       // admission, with room for a frame the other writer started too
-      // recently to show in o_avail_cells
-      if (i_wr0_valid && i_wr0_sof) begin
-        assume (wr1_hold_r[i_wr0_cls] == '0);
+      // recently to show in o_avail_cells, and the spill exit rule
+      if (wr0_sof) begin
+        assume (wr1_busy_r[i_wr0_cls] == '0);
         assume (int'(avail) >= FRAME_CELLS + ((wr1_sof_age_r < 3'd2) ? FRAME_CELLS : 0));
       end
       if (i_wr1_valid && i_wr1_sof) begin
@@ -179,10 +214,248 @@ module fv_cell
     end
   end
 
-  // CHECKS
+  // FRAMES FROM SOF TO APPEND
+  // Counted per writer and class from the accepted SOF to the append that
+  // takes the frame off the append FIFO, which is also when the pool's
+  // class lock lets go of it.
+  logic [NUM_CLASSES-1:0][HOLD_W-1:0] hold0_r;
+  logic [NUM_CLASSES-1:0][HOLD_W-1:0] hold1_r;
+  logic                               append;
+  logic [CLASS_W-1:0]                 append_cls;
+  logic                               append_writer;
+
+  assign append        = u_dut.append;
+  assign append_cls    = u_dut.pend_head.cls;
+  assign append_writer = u_dut.pend_head.writer;
+
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold0_r <= '0;
+      hold1_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hold0_r[c] <= hold0_r[c] + HOLD_W'(wr0_sof && i_wr0_cls == CLASS_W'(c))
+                    - HOLD_W'(append && !append_writer && append_cls == CLASS_W'(c));
+        hold1_r[c] <= hold1_r[c] + HOLD_W'(wr1_sof && i_wr1_cls == CLASS_W'(c))
+                    - HOLD_W'(append && append_writer && append_cls == CLASS_W'(c));
+      end
+    end
+  end
+
+  // APPEND FIFO CONTENTS
+  // Read from the stored words between the read pointer and the count
+  logic [4:0]                         pend_rd_ptr;
+  logic [4:0]                         pend_wr_ptr;
+  logic [5:0]                         pend_count;
+
+  assign pend_rd_ptr = u_dut.u_pend.rd_ptr_r;
+  assign pend_wr_ptr = u_dut.u_pend.wr_ptr_r;
+  assign pend_count  = u_dut.u_pend.count_r;
+
+  // Per slot: valid, and per bank the cells still queued up to the frame's
+  // EOF (left) or the writes made since its last cell was written (late)
+  logic [PEND_DEPTH-1:0]                 pend_valid_slot;
+  logic [PEND_DEPTH-1:0][4:0]            slot_offset;  // place in the FIFO, 0 at the head
+  logic [PEND_DEPTH-1:0][1:0][SEQ_W-1:0] slot_left;
+  logic [PEND_DEPTH-1:0][1:0][SEQ_W-1:0] slot_late;
+  logic [1:0][3:0]                       bank_count;
+  logic [1:0][1:0]                       bank_age;
+  logic [1:0][SEQ_W-1:0]                 bank_push_seq;
+  logic [1:0][SEQ_W-1:0]                 bank_write_seq;
+
+  assign bank_count[0]     = u_dut.g_bank[0].u_bank.u_queue.count_r;
+  assign bank_count[1]     = u_dut.g_bank[1].u_bank.u_queue.count_r;
+  assign bank_age[0]       = u_dut.g_bank[0].u_bank.age_r;
+  assign bank_age[1]       = u_dut.g_bank[1].u_bank.age_r;
+  assign bank_push_seq[0]  = u_dut.g_bank[0].u_bank.push_seq_r;
+  assign bank_push_seq[1]  = u_dut.g_bank[1].u_bank.push_seq_r;
+  assign bank_write_seq[0] = u_dut.g_bank[0].u_bank.write_seq_r;
+  assign bank_write_seq[1] = u_dut.g_bank[1].u_bank.write_seq_r;
+
+  always_comb begin
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      logic [PEND_W-1:0] word;
+      logic [4:0]        offset;
+      word               = u_dut.u_pend.mem_r[i];
+      offset             = 5'(i) - pend_rd_ptr;
+      slot_offset[i]     = offset;
+      pend_valid_slot[i] = (6'(offset) < pend_count);
+      slot_left[i][0]    = word[PEND_SEQ0_LSB +: SEQ_W] - bank_write_seq[0];
+      slot_left[i][1]    = word[PEND_SEQ1_LSB +: SEQ_W] - bank_write_seq[1];
+      slot_late[i][0]    = bank_write_seq[0] - word[PEND_SEQ0_LSB +: SEQ_W];
+      slot_late[i][1]    = bank_write_seq[1] - word[PEND_SEQ1_LSB +: SEQ_W];
+      if (slot_left[i][0] > SEQ_W'(127)) slot_left[i][0] = '0;
+      if (slot_left[i][1] > SEQ_W'(127)) slot_left[i][1] = '0;
+    end
+  end
+
+  // Frames of class i_class in the append FIFO are numbered per writer as
+  // they enter (pushed_r) and leave (popped_r), and each slot keeps the
+  // number of its own frame or, for another class, of the last one before
+  // it. Adjacent slots then agree locally, which is what lets induction
+  // count the frames without adding up every slot.
+  logic [1:0][HOLD_W-1:0]                  pushed_r;
+  logic [1:0][HOLD_W-1:0]                  popped_r;
+  logic [PEND_DEPTH-1:0][1:0][HOLD_W-1:0]  slot_number_r;
+  logic [PEND_DEPTH-1:0][1:0]              slot_watched;
+  logic [1:0]                              push_watched;
+  logic [1:0]                              pop_watched;
+  logic                                    pend_push;
+
+  assign pend_push = u_dut.wr_eof && u_dut.pend_room;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      push_watched[w] = pend_push && u_dut.wr_beat.cls == i_class && u_dut.wr_sel == w[0];
+      pop_watched[w]  = append && append_cls == i_class && append_writer == w[0];
+    end
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      logic [PEND_W-1:0] word;
+      word = u_dut.u_pend.mem_r[i];
+      for (int w = 0; w < 2; w++) begin
+        slot_watched[i][w] = word[PEND_CLS_LSB +: CLASS_W] == i_class && word[PEND_WRITER] == w[0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+      popped_r <= '0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        pushed_r[w] <= pushed_r[w] + HOLD_W'(push_watched[w]);
+        popped_r[w] <= popped_r[w] + HOLD_W'(pop_watched[w]);
+      end
+    end
+    if (pend_push) begin
+      for (int w = 0; w < 2; w++) begin
+        slot_number_r[pend_wr_ptr][w] <= pushed_r[w] + HOLD_W'(push_watched[w]);
+      end
+    end
+  end
+
+  // AGES OF WAITING FRAMES
+  // Cycles since the EOF of the frame in each append FIFO slot
+  logic [PEND_DEPTH-1:0][AGE_W-1:0] slot_age_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      if (slot_age_r[i] != '1) begin
+        slot_age_r[i] <= slot_age_r[i] + 1'b1;
+      end
+    end
+    if (u_dut.wr_eof && u_dut.pend_room) begin
+      slot_age_r[pend_wr_ptr] <= AGE_W'(1);
+    end
+  end
+
+`ifdef FV_WRITER
+  // The append FIFO never overflows, proved by the progress task
+  always_comb begin
     if (i_rst_n && !init_r) begin
-      assert (int'(free_cells) <= NUM_CELLS - NUM_CLASSES);
+      assume (!u_dut.wr_eof || u_dut.pend_room);
+    end
+  end
+`endif
+
+  // PROPERTIES
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+`ifdef FV_CONSERVE
+      a_free_bound: assert (int'(free_cells) <= NUM_CELLS - NUM_CLASSES);
+`endif
+
+`ifdef FV_WRITER
+      // The class is free, so what holds for it holds for every class
+      a_one_writer: assert (hold0_r[i_class] == '0 || hold1_r[i_class] == '0);
+      a_open_one_writer: assert (!(wr0_open_r && wr0_cls_r == i_class && wr1_open_r[i_class]));
+      if (wr1_take && i_wr1_cls == i_class) begin
+        a_wr1_not_on_wr0: assert (hold0_r[i_class] == '0);
+      end
+
+      // Invariants: the class lock, the open flags and the append FIFO
+      // agree with the frames counted here.
+      a_pend_pointers: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
+                               && int'(pend_count) <= PEND_DEPTH);
+      a_wr0_open: assert (u_dut.wr0_open_r == wr0_open_r
+                          && (!wr0_open_r || u_dut.wr0_class_r == wr0_cls_r));
+      a_wr1_open: assert (u_dut.wr1_open_r[i_class] == wr1_open_r[i_class]);
+      a_lock_count: assert (u_dut.lock_cnt_r[i_class] == hold0_r[i_class] + hold1_r[i_class]);
+      a_lock_owner: assert ((hold0_r[i_class] == '0 || !u_dut.lock_owner_r[i_class])
+                            && (hold1_r[i_class] == '0 || u_dut.lock_owner_r[i_class]));
+      a_wr1_busy: assert (wr1_busy_r[i_class]
+                          == hold1_r[i_class] + HOLD_W'(u_dut.wr1_append_r.valid
+                                                        && u_dut.wr1_append_r.cls == i_class));
+      for (int w = 0; w < 2; w++) begin
+        if (pend_count == '0) begin
+          assert (pushed_r[w] == popped_r[w]);
+        end
+        for (int i = 0; i < PEND_DEPTH; i++) begin
+          if (pend_valid_slot[i]) begin
+            assert (slot_number_r[i][w] - popped_r[w] <= HOLD_W'(slot_offset[i]) + 1'b1);
+            if (slot_offset[i] == '0) begin
+              assert (slot_number_r[i][w] == popped_r[w] + HOLD_W'(slot_watched[i][w]));
+            end
+            if (6'(slot_offset[i]) == pend_count - 1'b1) begin
+              assert (slot_number_r[i][w] == pushed_r[w]);
+            end else begin
+              assert (slot_number_r[(i + 1) % PEND_DEPTH][w]
+                      == slot_number_r[i][w] + HOLD_W'(slot_watched[(i + 1) % PEND_DEPTH][w]));
+            end
+          end
+        end
+      end
+      a_hold0: assert (hold0_r[i_class] == pushed_r[0] - popped_r[0]
+                                           + HOLD_W'(wr0_open_r && wr0_cls_r == i_class));
+      a_hold1: assert (hold1_r[i_class] == pushed_r[1] - popped_r[1] + HOLD_W'(wr1_open_r[i_class]));
+`endif
+
+`ifdef FV_PROGRESS
+      // Every frame waiting in the append FIFO had its EOF at most
+      // APPEND_BOUND cycles ago, so it is appended within that bound.
+      for (int i = 0; i < PEND_DEPTH; i++) begin
+        if (pend_valid_slot[i]) begin
+          if (u_dut.u_pend.mem_r[i][PEND_WRITER]) begin
+            assert (slot_age_r[i] <= AGE_W'(APPEND_BOUND));  // a_append_bound_wr1
+          end else begin
+            assert (slot_age_r[i] <= AGE_W'(APPEND_BOUND));  // a_append_bound_wr0
+          end
+        end
+      end
+      a_pend_room: assert (!u_dut.wr_eof || u_dut.pend_room);
+
+      // Invariants. A bank writes its queue head at the latest when the
+      // head has waited AGE_LIMIT cycles, so a frame with r cells still
+      // queued in a bank is done within 3r cycles less the head's wait.
+      // Frames ahead of it are older and done no later.
+      a_pend_pointers_p: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
+                                 && int'(pend_count) <= PEND_DEPTH);
+      for (int b = 0; b < 2; b++) begin
+        assert (bank_count[b] <= 4'd7 && bank_age[b] <= 2'(AGE_LIMIT)
+                && (bank_count[b] != '0 || bank_age[b] == '0)
+                && bank_push_seq[b] - bank_write_seq[b] == SEQ_W'(bank_count[b]));
+      end
+      for (int i = 0; i < PEND_DEPTH; i++) begin
+        if (pend_valid_slot[i]) begin
+          assert (slot_age_r[i] != '0);
+          assert (7'(slot_age_r[i]) + 7'(slot_offset[i]) >= 7'(pend_count));
+          for (int b = 0; b < 2; b++) begin
+            if (slot_left[i][b] != '0) begin
+              assert (slot_left[i][b] <= SEQ_W'(bank_count[b])
+                      && SEQ_W'(slot_age_r[i]) + 2'd3 * slot_left[i][b]
+                         <= SEQ_W'(APPEND_BOUND - 2) + SEQ_W'(bank_age[b]));
+            end else begin
+              assert (slot_late[i][b] <= SEQ_W'(slot_age_r[i]));
+            end
+          end
+        end
+        if (pend_valid_slot[i] && pend_valid_slot[(i + 1) % PEND_DEPTH]
+            && 5'(i) != pend_wr_ptr - 1'b1) begin
+          assert (slot_age_r[i] > slot_age_r[(i + 1) % PEND_DEPTH]);
+        end
+      end
+`endif
     end
   end
 

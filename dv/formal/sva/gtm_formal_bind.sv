@@ -29,3 +29,25 @@ bind gtm_adm gtm_adm_order_sva #(
   .o_spill_mode  (o_spill_mode),
   .ring_r        (ring_r)
 );
+
+bind gtm_cell gtm_cell_sva #(
+  .NUM_CELLS   (NUM_CELLS),
+  .FRAME_CELLS (FRAME_CELLS)
+) u_cell_sva (
+  .i_clk           (i_clk),
+  .i_rst_n         (i_rst_n),
+  .i_wr0_valid     (i_wr0_valid),
+  .i_wr0_beat      (i_wr0_beat),
+  .i_wr1_valid     (i_wr1_valid),
+  .o_wr1_ready     (o_wr1_ready),
+  .i_wr1_beat      (i_wr1_beat),
+  .o_wr1_append    (o_wr1_append),
+  .o_class_cells   (o_class_cells),
+  .o_free_cells    (o_free_cells),
+  .scrap_held      (scrap_held),
+  .rd_rel_valid    (rd_rel_valid),
+  .scrap_rel_valid (scrap_rel_valid),
+  .append          (append),
+  .append_cls      (pend_head.cls),
+  .append_writer   (pend_head.writer)
+);
