@@ -2,9 +2,9 @@ Formal proofs
 -------------
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
-misses most easily: the spill ordering rule of ``adm_s2l``, and occupancy and
-data order of the FIFO wrapper. The cell pool proofs live in
-``dv/formal/cell`` and belong to the pool. ``make formal`` runs every task of
+misses most easily: the spill ordering rule of ``adm_s2l``, cell
+conservation, one writer per class and append progress in the cell pool, and
+occupancy and data order of the FIFO wrapper. ``make formal`` runs every task of
 every ``.sby`` file under ``dv/formal``, prints one line a proof and fails on
 any proof that fails, is left undecided, errors or runs past five minutes.
 
@@ -138,6 +138,120 @@ assertions disabled, to see which ordering property the fault breaks.
      - ``a_ring_charge``
      - ``a_ring_empty_on_append`` (9)
 
+Cell pool
+~~~~~~~~~
+
+The harness ``dv/formal/cell/fv_cell.sv`` drives one ``gtm_cell`` at 32
+cells, four a class, with both writers and frames of at most four cells
+(``FRAME_CELLS`` 4). Payloads and byte counts are fixed, and the RAM model in
+``dv/formal/cell`` stores only the narrow arrays, because data never steers
+the pool. The environment follows the rules of the design notes:
+
+- Every frame runs from SOF to EOF on its writer. Writer 1 may change class
+  at any beat, with at most one open frame a class, and holds an offered beat
+  until it is taken.
+- A writer-0 SOF needs four available cells, or eight when writer 1 took a
+  SOF in the last two cycles. A writer-1 SOF needs eight. ``i_ext_resv``
+  carries the rest of every open writer-1 frame, as the spill unit does.
+- The spill exit rule: no writer-0 SOF of a class that has a writer-1 frame
+  between its SOF and ``o_wr1_append``.
+- The reader dequeues any class with a complete frame and enables reads in
+  any cycle. Reset may come in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+     - Task
+   * - Conservation: free cells, cells waiting for release and every class's
+       cells plus its unwritten tail add up to the pool, the free count
+       equals the two banks, no class is open on both writers, the unwritten
+       cells are distinct, every allocation finds a ready cell, and the free
+       count never exceeds 24
+     - ``conserved`` and the allocation assertion of ``gtm_cell``, the
+       ``FORMAL`` assertions of its units, ``a_free_bound``
+     - ``cell_conserve``
+   * - One writer per class: no class has frames of both writers between SOF
+       and append, no class is open on both writers, and no writer-1 beat is
+       taken while writer 0 holds its class
+     - ``a_one_writer``, ``a_open_one_writer``, ``a_wr1_not_on_wr0``
+     - ``cell_writer``
+   * - Progress: every frame of either writer is appended at most 24 cycles
+       after its EOF, and the append FIFO always has room for an EOF
+     - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pend_room``
+     - ``cell_progress``
+
+The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
+The writer proof watches one class, given on a free input that stays fixed,
+so it holds for every class.
+
+Cut points
+^^^^^^^^^^
+
+The writer and progress tasks remove the assertions of the RTL, which the
+conservation task checks, and replace a few nets with free values
+(``cutpoint``). A cut only adds behaviour, so a property proved with it holds
+for the design.
+
+- Writer: the append condition ``pend_done``, ``wr1_room``, ``avail_r`` and
+  the reader's head flags. Appends may then come in any cycle that has a
+  waiting frame, and writer 1 is offered the port in any cycle without an
+  ingress beat.
+- Progress: the beat's cell ``wr_cell`` (so a beat may go to either bank),
+  the reader's next cell, frame flag and command valid (so it may read any
+  bank the bank does not block), ``wr1_room``, ``avail_r`` and the head
+  flags.
+
+The writer task assumes that the append FIFO has room for every EOF. That is
+``a_pend_room``, which the progress task proves without the assumption.
+
+Induction
+^^^^^^^^^
+
+Both proofs close by k-induction with k = 1. The assertions are placed in
+``always_comb`` blocks so that each one checks the current state. The
+invariants are proved with the properties:
+
+- Writer: the class lock count equals the frames of both writers between SOF
+  and append, the lock owner is the writer that has them, the open flags of
+  the pool match the harness, and the busy count the environment keeps from
+  ``o_wr1_append`` equals the frames of writer 1 plus a pending report.
+  Frames in the append FIFO are numbered per writer as they enter and leave,
+  and each slot keeps its own number, so adjacent slots agree. This counts
+  the frames of the class in the FIFO without adding up every slot, which
+  the solver could not do in reasonable time.
+- Progress: each bank queue holds at most seven entries, its head has waited
+  at most ``AGE_LIMIT`` cycles, and its push count less its write count is
+  its fill. Each waiting frame has an age, which is larger than that of the
+  frame behind it and at least the number of frames from it to the tail. A
+  frame with ``r`` cells still queued in a bank has age plus ``3r`` at most
+  22 plus the wait of that bank's head, and a frame with no cells left in a
+  bank has seen at most its age in writes since. A frame is therefore done
+  by age 22, the frame ahead of it is older and left earlier, and it leaves
+  by age 24. The append FIFO holds at most 24 frames.
+
+Conservation
+^^^^^^^^^^^^
+
+Conservation is checked to depth 11 only (``abc bmc3``). Induction does not
+close, and we did not write the invariants it would need:
+
+- The count stays right only while the reader reads cells of its class that
+  were written and appended. That depends on the link RAMs, the write queues,
+  the frame table and the reader's head and next pointers agreeing with the
+  class lists, which takes an invariant over every cell.
+- An allocation finds a ready cell only because a released cell reaches the
+  ready queue four cycles after its release while admission sees it a cycle
+  after, which takes an invariant over the timing of the bitmap search.
+
+``abc pdr`` on the same harness ran for four minutes without converging (it
+had reached frame 7) and was stopped. The reachable diameter is not known. By
+reasoning it is at least 25 cycles, because the pool leaves reset with 24 free
+cells and takes at most one a cycle, so the bound does not reach a full pool.
+Each step past 10 roughly quadruples the run time (step 11 took 36 s), so a
+bound near the diameter is out of reach for this harness.
+
 FIFO wrapper
 ~~~~~~~~~~~~
 
@@ -170,15 +284,58 @@ Simulation checkers
   no return exceeds the outstanding charge, that the spill bit covers every
   staging beat, that ``ring_r`` equals the charge seen on the ports, and that
   a quiet class leaves spill mode within two cycles.
+- ``gtm_cell_sva`` checks in every ``gtm_cell`` that the free cells, the cells
+  waiting for release and the class counts (each plus its tail) add up to the
+  pool (``p_conservation``), that the free count stays below the pool less the
+  tails, that no class has frames of both writers between SOF and append or is
+  open on both, that no writer-1 beat is taken while writer 0 holds its class,
+  that every frame is appended at most 24 cycles after its EOF
+  (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
+  append by one cycle. It reads the scrap count, the two release strobes and
+  the append FIFO head inside the pool, and keeps the waiting EOFs in a queue,
+  because frames are appended in EOF order.
 
 The ring account of the checker is kept in charge, not in frames, because the
 spill unit may return a skipped run of several frames at once and a segment
 drop out of ring order.
 
-``gtm_formal_bind.sv`` binds both checkers into every instance. A testbench
+``gtm_formal_bind.sv`` binds the checkers into every instance. A testbench
 includes them by adding ``-f dv/formal/sva/sva.f`` to its Verilator command
-line after its own file list. The top-level testbench does not include them
-yet. We ran two unit benches this way, built in ``build/formal``:
+line after its own file list, as the top-level testbench does. With the cell
+checker added we ran:
+
+- The top-level tests ``smoke``, ``bad_frames``, ``reset_mid``,
+  ``deep_spill``, ``deep_exit_inflight``, ``deep_wr_err`` and
+  ``deep_line_rate_small``: all pass, so no checker fires in pool A or pool B.
+- ``unit-cell`` with ``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds
+  added by hand to the bench's file list: all 39 tests pass.
+- ``unit-cell`` on three copies of ``gtm_cell.sv``, each with one deliberate
+  fault and the RTL's own assertions compiled out (``SYNTHESIS`` defined). The
+  checkers find each fault on their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (deliberate, in a copy)
+     - Checker that fires
+     - Tests
+   * - Writer 1 never waits for a class held by writer 0
+       (``wr1_class_held`` tied low)
+     - ``p_wr1_not_on_wr0``
+     - ``lock_b``, ``lock_s``, ``two_writers_b_1``
+   * - The free count misses the release of a scrapped cell
+     - ``p_conservation``
+     - ``errors_a``, ``errors_s``
+   * - A frame is not appended while the reader issues a cell
+     - ``p_append_bound``
+     - ``b2b_a``, ``drain_rate_a``, ``drain_rate_b``
+
+The bench itself reports the first fault in the same cycle and stops, so its
+two checks of a writer-1 SOF on a held class were also removed from that copy.
+With the third fault, ``pressure_b`` and ``random_s_1`` stop earlier on the
+bench's own head-length check.
+
+Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
 - ``unit-spill``: 24 tests pass. ``drain_steady_60`` and ``drain_steady_1500``

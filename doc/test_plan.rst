@@ -95,6 +95,12 @@ These run in every test.
        every cycle, and equal it exactly when idle (``POOL_A_FREE``,
        ``POOL_B_FREE``)
      - Invariant 3, as far as the ports show it
+   * - Cells inside both pools
+     - ``gtm_cell_sva``, bound into pool A and pool B from ``dv/formal/sva``:
+       free plus used cells equal the pool every cycle, no class has frames of
+       both writers between SOF and append, and every frame is appended at
+       most 24 cycles after its EOF
+     - Invariant 3, one writer per class, append progress
    * - Pause reaction
      - No frame of a class paused by a received PFC starts later than 32
        cycles after that PFC frame's ``tlast`` and before its time has run out

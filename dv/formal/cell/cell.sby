@@ -27,6 +27,8 @@ progress: chformal -assert -remove a:src=gtm_*
 progress: cutpoint w:u_dut.wr_cell w:u_dut.wr1_room w:u_dut.u_reader.read_cell w:u_dut.u_reader.mid_frame w:u_dut.u_reader.cmd_valid w:u_dut.avail_r w:u_dut.u_reader.head_valid_r
 memory_map
 opt -fast
+splitcells
+opt -fast
 opt_clean
 
 [files]
