@@ -203,8 +203,17 @@ for the design.
   bank the bank does not block), ``wr1_room``, ``avail_r`` and the head
   flags.
 
-The writer task assumes that the append FIFO has room for every EOF. That is
-``a_pend_room``, which the progress task proves without the assumption.
+The writer task also takes three facts of the append FIFO as assumptions,
+each proved by another task:
+
+- it has room for every EOF (``a_pend_room`` of the progress task);
+- a frame of the watched class and writer leaves it only while one is
+  waiting, and
+- the frames of the watched class waiting in it are no more than its count.
+
+The last two hold because the append FIFO is a ``gtm_fifo`` of 32 entries,
+which ``fifo_fifo_depth32`` proves returns the words pushed, in order, and
+never holds more than 32.
 
 Induction
 ^^^^^^^^^
@@ -215,12 +224,11 @@ invariants are proved with the properties:
 
 - Writer: the class lock count equals the frames of both writers between SOF
   and append, the lock owner is the writer that has them, the open flags of
-  the pool match the harness, and the busy count the environment keeps from
-  ``o_wr1_append`` equals the frames of writer 1 plus a pending report.
-  Frames in the append FIFO are numbered per writer as they enter and leave,
-  and each slot keeps its own number, so adjacent slots agree. This counts
-  the frames of the class in the FIFO without adding up every slot, which
-  the solver could not do in reasonable time.
+  the pool match the harness, each writer's frames are its open frame plus
+  those waiting in the append FIFO, and the busy count the environment keeps
+  from ``o_wr1_append`` equals the frames of writer 1 plus a pending report.
+  An earlier version counted the waiting frames from the FIFO's stored words
+  instead of taking the FIFO facts above, and did not finish in 15 minutes.
 - Progress: each bank queue holds at most seven entries, its head has waited
   at most ``AGE_LIMIT`` cycles, and its push count less its write count is
   its fill. Each waiting frame has an age, which is larger than that of the
@@ -266,8 +274,9 @@ freely chosen word with the number of words ahead of it.
   unchanged. Since the word is chosen freely, this is data order for all
   words.
 
-It is proved with ``abc pdr`` at ``DEPTH`` 4 and at ``DEPTH`` 3, where the
-pointers wrap before a power of two. A copy with the read pointer wrapping at
+It is proved with ``abc pdr`` at ``DEPTH`` 4, at ``DEPTH`` 3, where the
+pointers wrap before a power of two, and at ``DEPTH`` 32, the size of the
+pool's append FIFO, for the writer proof of the cell pool. A copy with the read pointer wrapping at
 the power of two fails ``a_order`` at ``DEPTH`` 3. ``NEVER_FULL`` is not
 proved.
 

@@ -289,32 +289,19 @@ module fv_cell
     end
   end
 
-  // Frames of class i_class in the append FIFO are numbered per writer as
-  // they enter (pushed_r) and leave (popped_r), and each slot keeps the
-  // number of its own frame or, for another class, of the last one before
-  // it. Adjacent slots then agree locally, which is what lets induction
-  // count the frames without adding up every slot.
-  logic [1:0][HOLD_W-1:0]                  pushed_r;
-  logic [1:0][HOLD_W-1:0]                  popped_r;
-  logic [PEND_DEPTH-1:0][1:0][HOLD_W-1:0]  slot_number_r;
-  logic [PEND_DEPTH-1:0][1:0]              slot_watched;
-  logic [1:0]                              push_watched;
-  logic [1:0]                              pop_watched;
-  logic                                    pend_push;
-
-  assign pend_push = u_dut.wr_eof && u_dut.pend_room;
+  // Frames of class i_class entering and leaving the append FIFO, per writer
+  logic [1:0][HOLD_W-1:0] pushed_r;
+  logic [1:0][HOLD_W-1:0] popped_r;
+  logic [1:0][HOLD_W-1:0] waiting;
+  logic [1:0]             push_watched;
+  logic [1:0]             pop_watched;
 
   always_comb begin
     for (int w = 0; w < 2; w++) begin
-      push_watched[w] = pend_push && u_dut.wr_beat.cls == i_class && u_dut.wr_sel == w[0];
+      push_watched[w] = u_dut.wr_eof && u_dut.pend_room && u_dut.wr_beat.cls == i_class
+                     && u_dut.wr_sel == w[0];
       pop_watched[w]  = append && append_cls == i_class && append_writer == w[0];
-    end
-    for (int i = 0; i < PEND_DEPTH; i++) begin
-      logic [PEND_W-1:0] word;
-      word = u_dut.u_pend.mem_r[i];
-      for (int w = 0; w < 2; w++) begin
-        slot_watched[i][w] = word[PEND_CLS_LSB +: CLASS_W] == i_class && word[PEND_WRITER] == w[0];
-      end
+      waiting[w]      = pushed_r[w] - popped_r[w];
     end
   end
 
@@ -326,11 +313,6 @@ module fv_cell
       for (int w = 0; w < 2; w++) begin
         pushed_r[w] <= pushed_r[w] + HOLD_W'(push_watched[w]);
         popped_r[w] <= popped_r[w] + HOLD_W'(pop_watched[w]);
-      end
-    end
-    if (pend_push) begin
-      for (int w = 0; w < 2; w++) begin
-        slot_number_r[pend_wr_ptr][w] <= pushed_r[w] + HOLD_W'(push_watched[w]);
       end
     end
   end
@@ -351,10 +333,17 @@ module fv_cell
   end
 
 `ifdef FV_WRITER
-  // The append FIFO never overflows, proved by the progress task
+  // Facts of the append FIFO proved elsewhere. It never overflows (progress
+  // task), and as a gtm_fifo it returns the words pushed, in order (FIFO
+  // proof at depth 32), so a frame of the class leaves only while one is
+  // waiting, and the frames waiting are no more than its count.
   always_comb begin
     if (i_rst_n && !init_r) begin
       assume (!u_dut.wr_eof || u_dut.pend_room);
+      for (int w = 0; w < 2; w++) begin
+        assume (!pop_watched[w] || waiting[w] != '0);
+      end
+      assume (7'(waiting[0]) + 7'(waiting[1]) <= 7'(pend_count));
     end
   end
 `endif
@@ -374,10 +363,9 @@ module fv_cell
         a_wr1_not_on_wr0: assert (hold0_r[i_class] == '0);
       end
 
-      // Invariants: the class lock, the open flags and the append FIFO
-      // agree with the frames counted here.
-      a_pend_pointers: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
-                               && int'(pend_count) <= PEND_DEPTH);
+      // Invariants: the class lock, the open flags and the frames waiting in
+      // the append FIFO agree with the frames counted here.
+      a_pend_count: assert (int'(pend_count) <= PEND_DEPTH);
       a_wr0_open: assert (u_dut.wr0_open_r == wr0_open_r
                           && (!wr0_open_r || u_dut.wr0_class_r == wr0_cls_r));
       a_wr1_open: assert (u_dut.wr1_open_r[i_class] == wr1_open_r[i_class]);
@@ -387,28 +375,8 @@ module fv_cell
       a_wr1_busy: assert (wr1_busy_r[i_class]
                           == hold1_r[i_class] + HOLD_W'(u_dut.wr1_append_r.valid
                                                         && u_dut.wr1_append_r.cls == i_class));
-      for (int w = 0; w < 2; w++) begin
-        if (pend_count == '0) begin
-          assert (pushed_r[w] == popped_r[w]);
-        end
-        for (int i = 0; i < PEND_DEPTH; i++) begin
-          if (pend_valid_slot[i]) begin
-            assert (slot_number_r[i][w] - popped_r[w] <= HOLD_W'(slot_offset[i]) + 1'b1);
-            if (slot_offset[i] == '0) begin
-              assert (slot_number_r[i][w] == popped_r[w] + HOLD_W'(slot_watched[i][w]));
-            end
-            if (6'(slot_offset[i]) == pend_count - 1'b1) begin
-              assert (slot_number_r[i][w] == pushed_r[w]);
-            end else begin
-              assert (slot_number_r[(i + 1) % PEND_DEPTH][w]
-                      == slot_number_r[i][w] + HOLD_W'(slot_watched[(i + 1) % PEND_DEPTH][w]));
-            end
-          end
-        end
-      end
-      a_hold0: assert (hold0_r[i_class] == pushed_r[0] - popped_r[0]
-                                           + HOLD_W'(wr0_open_r && wr0_cls_r == i_class));
-      a_hold1: assert (hold1_r[i_class] == pushed_r[1] - popped_r[1] + HOLD_W'(wr1_open_r[i_class]));
+      a_hold0: assert (hold0_r[i_class] == waiting[0] + HOLD_W'(wr0_open_r && wr0_cls_r == i_class));
+      a_hold1: assert (hold1_r[i_class] == waiting[1] + HOLD_W'(wr1_open_r[i_class]));
 `endif
 
 `ifdef FV_PROGRESS

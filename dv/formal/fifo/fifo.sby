@@ -1,6 +1,7 @@
 [tasks]
 depth4
 depth3
+depth32
 
 [options]
 mode prove
@@ -11,6 +12,7 @@ abc pdr
 [script]
 depth4: read_slang -DFORMAL -G DEPTH=4 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo
 depth3: read_slang -DFORMAL -G DEPTH=3 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo
+depth32: read_slang -DFORMAL -G DEPTH=32 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo
 prep -top fv_fifo
 memory_map
 opt -fast
