@@ -5,9 +5,12 @@ depth32
 
 [options]
 mode prove
+depth32: depth 1
 
 [engines]
-abc pdr
+depth4: abc pdr
+depth3: abc pdr
+depth32: smtbmc bitwuzla
 
 [script]
 depth4: read_slang -DFORMAL -G DEPTH=4 gtm_pkg.sv gtm_fifo.sv fv_fifo.sv --top fv_fifo

@@ -79,6 +79,13 @@ module fv_fifo #(
       if (watch_active_r && pop && (watch_ahead_r == '0)) begin
         a_order: assert (pop_data == watch_data_r);
       end
+
+      // Invariants for induction: the pointers span the count, and the
+      // watched word sits its number of pops past the read pointer.
+      a_pointers: assert (int'(u_dut.wr_ptr_r) == (int'(u_dut.rd_ptr_r) + int'(count)) % DEPTH);
+      a_watch_stored: assert (!watch_active_r
+                              || u_dut.mem_r[(int'(u_dut.rd_ptr_r) + int'(watch_ahead_r)) % DEPTH]
+                                 == watch_data_r);
     end
   end
 
