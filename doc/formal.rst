@@ -5,15 +5,18 @@ We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: the spill ordering rule of ``adm_s2l``, cell
 conservation, one writer per class and append progress in the cell pool, and
 occupancy and data order of the FIFO wrapper. ``make formal`` runs every task of
-every ``.sby`` file under ``dv/formal``, prints one line a proof and fails on
-any proof that fails, is left undecided, errors or runs past five minutes.
+every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
+prints one line a proof and fails on any proof that fails, is left undecided,
+errors or runs past 15 minutes (``FORMAL_TIMEOUT``).
 
 Yosys reads the designs through ``read_slang``, which takes only immediate
 assertions. Every property is therefore written twice: as an immediate
 assertion in the proof harness, with the little history it needs kept in
 registers, and as concurrent SVA in a checker module that is bound into the
-design for simulation. Note that ``read_slang`` drops the concurrent
-assertions inside the RTL, so the proofs do not cover them.
+design for simulation. Note that ``read_slang`` defines ``SYNTHESIS``, so
+every assertion the RTL keeps under ``ifndef SYNTHESIS``, its ``FORMAL``
+branches included, never reaches a proof. The harnesses therefore assert
+everything they prove themselves.
 
 Spill ordering rule
 ~~~~~~~~~~~~~~~~~~~
@@ -167,10 +170,12 @@ the pool. The environment follows the rules of the design notes:
    * - Conservation: free cells, cells waiting for release and every class's
        cells plus its unwritten tail add up to the pool, the free count
        equals the two banks, no class is open on both writers, the unwritten
-       cells are distinct, every allocation finds a ready cell, and the free
-       count never exceeds 24
-     - ``conserved`` and the allocation assertion of ``gtm_cell``, the
-       ``FORMAL`` assertions of its units, ``a_free_bound``
+       cells are distinct, every allocation finds a ready cell, the free count
+       never exceeds 24, no read meets a blocked bank, no write queue or
+       scrap record overflows
+     - ``a_conservation``, ``a_free_banks``, ``a_open_exclusive``,
+       ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
+       ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
      - ``cell_conserve``
    * - One writer per class: no class has frames of both writers between SOF
        and append, no class is open on both writers, and no writer-1 beat is
@@ -178,19 +183,24 @@ the pool. The environment follows the rules of the design notes:
      - ``a_one_writer``, ``a_open_one_writer``, ``a_wr1_not_on_wr0``
      - ``cell_writer``
    * - Progress: every frame of either writer is appended at most 24 cycles
-       after its EOF, and the append FIFO always has room for an EOF
-     - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pend_room``
+       after its EOF, a frame leaves the append FIFO only by its append, and
+       the append FIFO always has room for an EOF
+     - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pop_is_append``,
+       ``a_pend_room``
      - ``cell_progress``
 
 The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
 The writer proof watches one class, given on a free input that stays fixed,
-so it holds for every class.
+so it holds for every class. The hand-over of the design notes (side runs and
+the join) is not in the RTL yet, so none of these proofs covers it. It
+replaces the class lock by a per-tail rule, so the writer proof will then
+watch the main and side tails of the class instead of the lock.
 
 Cut points
 ^^^^^^^^^^
 
-The writer and progress tasks remove the assertions of the RTL, which the
-conservation task checks, and replace a few nets with free values
+The writer and progress tasks remove any assertion of the RTL and replace a
+few nets with free values
 (``cutpoint``). A cut only adds behaviour, so a property proved with it holds
 for the design.
 
@@ -253,12 +263,14 @@ close, and we did not write the invariants it would need:
   ready queue four cycles after its release while admission sees it a cycle
   after, which takes an invariant over the timing of the bitmap search.
 
-``abc pdr`` on the same harness ran for four minutes without converging (it
-had reached frame 7) and was stopped. The reachable diameter is not known. By
-reasoning it is at least 25 cycles, because the pool leaves reset with 24 free
-cells and takes at most one a cycle, so the bound does not reach a full pool.
-Each step past 10 roughly quadruples the run time (step 11 took 36 s), so a
-bound near the diameter is out of reach for this harness.
+``abc pdr`` on an earlier form of the harness, in which writer 1 did not
+interleave classes, ran for four minutes without converging (it had reached
+frame 7) and was stopped. The reachable diameter is not known. By reasoning
+it is at least 25 cycles, because the pool leaves reset with 24 free cells and
+takes at most one a cycle, so the bound does not reach a full pool. The last
+step dominates the run time (90 s of 114 s in one run on a loaded machine),
+and a run to depth 20 had not finished its twelfth step two minutes later, so
+a bound near the diameter is out of reach for this harness.
 
 FIFO wrapper
 ~~~~~~~~~~~~

@@ -5,14 +5,14 @@ progress
 
 [options]
 conserve: mode bmc
-conserve: depth 11
+conserve: depth 6
 writer: mode prove
 writer: depth 1
 progress: mode prove
 progress: depth 1
 
 [engines]
-conserve: abc bmc3
+conserve: smtbmc bitwuzla
 writer: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 

@@ -348,11 +348,57 @@ module fv_cell
   end
 `endif
 
+  // CONSERVATION
+  // Written here rather than taken from gtm_cell, because read_slang
+  // defines SYNTHESIS and so drops the RTL's own formal assertions. Every
+  // cell is free, waiting for release, in a class list or open frame, or the
+  // one unwritten cell each class holds.
+  logic [CELL_CNT_W+3:0]             cells_total;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0] unwritten_cell;
+  logic                              unwritten_distinct;
+  logic [NUM_CLASSES-1:0]            pool_wr0_open;
+
+  always_comb begin
+    cells_total = (CELL_CNT_W+4)'(free_cells) + (CELL_CNT_W+4)'(u_dut.scrap_held)
+                + (CELL_CNT_W+4)'(u_dut.rd_rel_valid) + (CELL_CNT_W+4)'(u_dut.scrap_rel_valid);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      pool_wr0_open[c] = u_dut.wr0_open_r && u_dut.wr0_class_r == CLASS_W'(c);
+      if (u_dut.wr1_open_r[c]) begin
+        unwritten_cell[c] = u_dut.wr1_next_r[c];
+      end else if (pool_wr0_open[c]) begin
+        unwritten_cell[c] = u_dut.wr0_next_r;
+      end else begin
+        unwritten_cell[c] = u_dut.wtail_r[c];
+      end
+      cells_total += (CELL_CNT_W+4)'(class_cells[c]) + 1'b1;
+    end
+    unwritten_distinct = 1'b1;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      for (int j = i + 1; j < NUM_CLASSES; j++) begin
+        if (unwritten_cell[i] == unwritten_cell[j]) begin
+          unwritten_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
 `ifdef FV_CONSERVE
+      a_conservation: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
+      a_free_banks: assert (free_cells == CELL_CNT_W'(u_dut.bank_free[0])
+                                          + CELL_CNT_W'(u_dut.bank_free[1]));
+      a_open_exclusive: assert ((pool_wr0_open & u_dut.wr1_open_r) == '0);
+      a_unwritten_distinct: assert (unwritten_distinct);
+      a_alloc_ready: assert (!u_dut.wr_go || u_dut.ready_valid[u_dut.alloc_bank]);
       a_free_bound: assert (int'(free_cells) <= NUM_CELLS - NUM_CLASSES);
+      for (int b = 0; b < 2; b++) begin
+        assert (!u_dut.bank_read[b] || !u_dut.bank_block[b]);  // a_read_allowed
+        assert (!u_dut.push[b] || bank_count[b] != 4'd8);      // a_queue_room
+      end
+      a_scrap_room: assert (int'(u_dut.u_scrap.rel_cnt_r) + int'(u_dut.u_scrap.frame_cnt_r)
+                            <= FRAME_CELLS);
 `endif
 
 `ifdef FV_WRITER
@@ -381,7 +427,8 @@ module fv_cell
 
 `ifdef FV_PROGRESS
       // Every frame waiting in the append FIFO had its EOF at most
-      // APPEND_BOUND cycles ago, so it is appended within that bound.
+      // APPEND_BOUND cycles ago, and a frame leaves the FIFO only by being
+      // appended, so it is appended within that bound.
       for (int i = 0; i < PEND_DEPTH; i++) begin
         if (pend_valid_slot[i]) begin
           if (u_dut.u_pend.mem_r[i][PEND_WRITER]) begin
@@ -392,6 +439,7 @@ module fv_cell
         end
       end
       a_pend_room: assert (!u_dut.wr_eof || u_dut.pend_room);
+      a_pop_is_append: assert (append == (u_dut.pend_valid && u_dut.pend_done));
 
       // Invariants. A bank writes its queue head at the latest when the
       // head has waited AGE_LIMIT cycles, so a frame with r cells still
