@@ -252,8 +252,14 @@ invariants are proved with the properties:
 Conservation
 ^^^^^^^^^^^^
 
-Conservation is checked to depth 11 only (``abc bmc3``). Induction does not
-close, and we did not write the invariants it would need:
+Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla). Earlier
+revisions of this harness reported depth 11, but they asserted only
+``a_free_bound``, because the conservation assertions sat in the RTL under
+``ifndef SYNTHESIS``. With them asserted in the harness, ``abc bmc3`` spent
+over four minutes on step 5, and bitwuzla needs about a minute for each step
+past 5. With ``a_conservation`` alone, a run by hand reached depth 8 in
+1 min 45 s. Induction does not close, and we did not write the invariants it
+would need:
 
 - The count stays right only while the reader reads cells of its class that
   were written and appended. That depends on the link RAMs, the write queues,
@@ -267,10 +273,44 @@ close, and we did not write the invariants it would need:
 interleave classes, ran for four minutes without converging (it had reached
 frame 7) and was stopped. The reachable diameter is not known. By reasoning
 it is at least 25 cycles, because the pool leaves reset with 24 free cells and
-takes at most one a cycle, so the bound does not reach a full pool. The last
-step dominates the run time (90 s of 114 s in one run on a loaded machine),
-and a run to depth 20 had not finished its twelfth step two minutes later, so
-a bound near the diameter is out of reach for this harness.
+takes at most one a cycle. The bound reaches neither a full pool nor, by the
+pipeline latencies of write, append, dequeue and read, the release of a cell
+that was read. A bound near the diameter is out of reach for this harness.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+The three deliberate faults of the simulation checkers below were also run,
+each in a copy of ``gtm_cell.sv``, against the task that covers them, as
+bounded checks from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (deliberate, in a copy)
+     - Task
+     - First failing assertion (step)
+   * - Writer 1 never waits for a class held by writer 0
+     - ``cell_writer``, depth 8
+     - ``a_wr1_not_on_wr0`` (2)
+   * - The free count misses the release of a scrapped cell
+     - ``cell_conserve``, depth 6
+     - ``a_conservation``, ``a_free_banks`` (4)
+   * - A frame is not appended while the reader issues a cell
+     - ``cell_progress``, depth 8
+     - ``a_pop_is_append`` (3)
+
+Before the conservation assertions moved into the harness, the second fault
+passed the depth-11 check.
+
+Bank allocator
+^^^^^^^^^^^^^^
+
+The harness ``dv/formal/cell/fv_cell_alloc.sv`` drives one
+``gtm_cell_alloc`` of 16 cells with any takes of a ready cell and any releases
+of held cells. It proves by k-induction (k = 6) that every cell is in exactly
+one place (held outside, free in the bitmap, or once in the ready queue), that
+the ready queue never hands out a held cell and that the free count is right.
 
 FIFO wrapper
 ~~~~~~~~~~~~
@@ -369,9 +409,10 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` runs the proofs one after another on one core. The times are
-from one run. The two pool proofs are listed for completeness and are
-described with the pool.
+``make formal`` ran the proofs three at a time on a shared machine with about
+14 runnable jobs on 8 cores, so the times, which are wall times from that
+one run, are slower than on an idle machine. The whole target took 4 min 37 s
+(270 s of CPU).
 
 .. list-table::
    :header-rows: 1
@@ -383,11 +424,27 @@ described with the pool.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 43 s
+     - 98 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 7 s
+     - 19 s
+   * - ``cell_alloc``
+     - smtbmc yices
+     - proved, k-induction with k = 6
+     - 97 s
+   * - ``cell_cell_conserve``
+     - smtbmc bitwuzla
+     - bounded, depth 6
+     - 118 s
+   * - ``cell_cell_writer``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
+     - 12 s
+   * - ``cell_cell_progress``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
+     - 178 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
@@ -395,14 +452,8 @@ described with the pool.
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
+     - 15 s
+   * - ``fifo_fifo_depth32``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
      - 2 s
-   * - ``cell_alloc`` (pool)
-     - smtbmc yices
-     - proved, k-induction with k = 6
-     - 31 s
-   * - ``cell_cell`` (pool)
-     - abc bmc3
-     - bounded, depth 11
-     - 16 s
-
-The whole target took 1 min 41 s.
