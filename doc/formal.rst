@@ -300,8 +300,8 @@ bounded checks from reset.
      - ``cell_progress``, depth 8
      - ``a_pop_is_append`` (3)
 
-Before the conservation assertions moved into the harness, the second fault
-passed the depth-11 check.
+With only ``a_free_bound`` asserted, as before the conservation assertions
+moved into the harness, the second fault passed a check to depth 9.
 
 Bank allocator
 ^^^^^^^^^^^^^^

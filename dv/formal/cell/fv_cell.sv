@@ -445,8 +445,8 @@ module fv_cell
       // head has waited AGE_LIMIT cycles, so a frame with r cells still
       // queued in a bank is done within 3r cycles less the head's wait.
       // Frames ahead of it are older and done no later.
-      a_pend_pointers_p: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
-                                 && int'(pend_count) <= PEND_DEPTH);
+      a_pend_pointers: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
+                               && int'(pend_count) <= PEND_DEPTH);
       for (int b = 0; b < 2; b++) begin
         assert (bank_count[b] <= 4'd7 && bank_age[b] <= 2'(AGE_LIMIT)
                 && (bank_count[b] != '0 || bank_age[b] == '0)
