@@ -2,9 +2,10 @@ Formal proofs
 -------------
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
-misses most easily: the spill ordering rule of ``adm_s2l``, cell
-conservation, one writer per class and append progress in the cell pool, and
-occupancy and data order of the FIFO wrapper. ``make formal`` runs every task of
+misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
+class and append progress in the cell pool, and occupancy and data order of
+the FIFO wrapper. Cell conservation is checked only to a bounded depth.
+``make formal`` runs every task of
 every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
 prints one line a proof and fails on any proof that fails, is left undecided,
 errors or runs past 15 minutes (``FORMAL_TIMEOUT``).
@@ -176,18 +177,18 @@ the pool. The environment follows the rules of the design notes:
      - ``a_conservation``, ``a_free_banks``, ``a_open_exclusive``,
        ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
        ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
-     - ``cell_conserve``
+     - ``cell_cell_conserve``
    * - One writer per class: no class has frames of both writers between SOF
        and append, no class is open on both writers, and no writer-1 beat is
        taken while writer 0 holds its class
      - ``a_one_writer``, ``a_open_one_writer``, ``a_wr1_not_on_wr0``
-     - ``cell_writer``
+     - ``cell_cell_writer``
    * - Progress: every frame of either writer is appended at most 24 cycles
        after its EOF, a frame leaves the append FIFO only by its append, and
        the append FIFO always has room for an EOF
      - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pop_is_append``,
        ``a_pend_room``
-     - ``cell_progress``
+     - ``cell_cell_progress``
 
 The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
 The writer proof watches one class, given on a free input that stays fixed,
@@ -291,13 +292,13 @@ bounded checks from reset.
      - Task
      - First failing assertion (step)
    * - Writer 1 never waits for a class held by writer 0
-     - ``cell_writer``, depth 8
+     - ``cell_cell_writer``, depth 8
      - ``a_wr1_not_on_wr0`` (2)
    * - The free count misses the release of a scrapped cell
-     - ``cell_conserve``, depth 6
+     - ``cell_cell_conserve``, depth 6
      - ``a_conservation``, ``a_free_banks`` (4)
    * - A frame is not appended while the reader issues a cell
-     - ``cell_progress``, depth 8
+     - ``cell_cell_progress``, depth 8
      - ``a_pop_is_append`` (3)
 
 With only ``a_free_bound`` asserted, as before the conservation assertions
@@ -410,9 +411,9 @@ Results
 ~~~~~~~
 
 ``make formal`` ran the proofs three at a time on a shared machine with about
-14 runnable jobs on 8 cores, so the times, which are wall times from that
-one run, are slower than on an idle machine. The whole target took 4 min 37 s
-(270 s of CPU).
+9 runnable jobs on 8 cores, so the times, which are wall times from that
+one run, are slower than on an idle machine. The whole target took 4 min 7 s
+(290 s of CPU).
 
 .. list-table::
    :header-rows: 1
@@ -424,27 +425,27 @@ one run, are slower than on an idle machine. The whole target took 4 min 37 s
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 98 s
+     - 76 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 19 s
+     - 10 s
    * - ``cell_alloc``
      - smtbmc yices
      - proved, k-induction with k = 6
-     - 97 s
+     - 55 s
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 6
-     - 118 s
+     - 95 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 12 s
+     - 10 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 178 s
+     - 182 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
@@ -452,8 +453,8 @@ one run, are slower than on an idle machine. The whole target took 4 min 37 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 15 s
+     - 17 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 2 s
+     - 1 s
