@@ -257,9 +257,9 @@ Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla). Earlier
 revisions of this harness reported depth 11, but they asserted only
 ``a_free_bound``, because the conservation assertions sat in the RTL under
 ``ifndef SYNTHESIS``. With them asserted in the harness, ``abc bmc3`` spent
-over four minutes on step 5, and bitwuzla needs about a minute for each step
-past 5. With ``a_conservation`` alone, a run by hand reached depth 8 in
-1 min 45 s. Induction does not close, and we did not write the invariants it
+about four minutes on step 5 without finishing it, and bitwuzla took about a
+minute for step 5 alone. With ``a_conservation`` alone, a run by hand reached
+depth 8 in 1 min 45 s. Induction does not close, and we did not write the invariants it
 would need:
 
 - The count stays right only while the reader reads cells of its class that
