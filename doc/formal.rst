@@ -178,6 +178,9 @@ the pool. The environment follows the rules of the design notes:
        ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
        ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
      - ``cell_cell_conserve``
+   * - The cell count and the free count alone (the first two above)
+     - ``a_count``, ``a_count_banks``
+     - ``cell_cell_count``
    * - One writer per class: no class has frames of both writers between SOF
        and append, no class is open on both writers, and no writer-1 beat is
        taken while writer 0 holds its class
@@ -253,13 +256,14 @@ invariants are proved with the properties:
 Conservation
 ^^^^^^^^^^^^
 
-Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla). Earlier
+Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla), and the
+cell count and free count alone to depth 8 (``cell_cell_count``). Earlier
 revisions of this harness reported depth 11, but they asserted only
 ``a_free_bound``, because the conservation assertions sat in the RTL under
 ``ifndef SYNTHESIS``. With them asserted in the harness, ``abc bmc3`` spent
 about four minutes on step 5 without finishing it, and bitwuzla took about a
-minute for step 5 alone. With ``a_conservation`` alone, a run by hand reached
-depth 8 in 1 min 45 s. Induction does not close, and we did not write the invariants it
+minute for step 5 alone. The count alone reached depth 9 by hand in 2 min
+on a loaded machine. Induction does not close, and we did not write the invariants it
 would need:
 
 - The count stays right only while the reader reads cells of its class that

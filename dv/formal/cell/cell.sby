@@ -1,11 +1,14 @@
 [tasks]
 conserve
+count
 writer
 progress
 
 [options]
 conserve: mode bmc
 conserve: depth 6
+count: mode bmc
+count: depth 8
 writer: mode prove
 writer: depth 1
 progress: mode prove
@@ -13,11 +16,13 @@ progress: depth 1
 
 [engines]
 conserve: smtbmc bitwuzla
+count: smtbmc bitwuzla
 writer: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 
 [script]
 conserve: read_slang -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+count: read_slang -DFORMAL -DFV_COUNT gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 writer: read_slang -DFORMAL -DFV_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 progress: read_slang -DFORMAL -DFV_PROGRESS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 prep -top fv_cell

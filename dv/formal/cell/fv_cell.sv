@@ -385,6 +385,12 @@ module fv_cell
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
+`ifdef FV_COUNT
+      a_count: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
+      a_count_banks: assert (free_cells == CELL_CNT_W'(u_dut.bank_free[0])
+                                           + CELL_CNT_W'(u_dut.bank_free[1]));
+`endif
+
 `ifdef FV_CONSERVE
       a_conservation: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
       a_free_banks: assert (free_cells == CELL_CNT_W'(u_dut.bank_free[0])
