@@ -415,9 +415,9 @@ Results
 ~~~~~~~
 
 ``make formal`` ran the proofs three at a time on a shared machine with about
-9 runnable jobs on 8 cores, so the times, which are wall times from that
-one run, are slower than on an idle machine. The whole target took 4 min 7 s
-(290 s of CPU).
+13 runnable jobs on 8 cores, so the times, which are wall times from that
+one run, are slower than on an idle machine. The whole target took 5 min 39 s
+(372 s of CPU).
 
 .. list-table::
    :header-rows: 1
@@ -429,27 +429,31 @@ one run, are slower than on an idle machine. The whole target took 4 min 7 s
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 76 s
+     - 73 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 10 s
+     - 9 s
    * - ``cell_alloc``
      - smtbmc yices
      - proved, k-induction with k = 6
-     - 55 s
+     - 70 s
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 6
-     - 95 s
+     - 125 s
+   * - ``cell_cell_count``
+     - smtbmc bitwuzla
+     - bounded, depth 8
+     - 119 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 10 s
+     - 12 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 182 s
+     - 253 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
@@ -457,8 +461,8 @@ one run, are slower than on an idle machine. The whole target took 4 min 7 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 17 s
+     - 20 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 1 s
+     - 3 s
