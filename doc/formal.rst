@@ -2,18 +2,22 @@ Formal proofs
 -------------
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
-misses most easily: the spill ordering rule of ``adm_s2l``, and occupancy and
-data order of the FIFO wrapper. The cell pool proofs live in
-``dv/formal/cell`` and belong to the pool. ``make formal`` runs every task of
-every ``.sby`` file under ``dv/formal``, prints one line a proof and fails on
-any proof that fails, is left undecided, errors or runs past five minutes.
+misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
+class and append progress in the cell pool, and occupancy and data order of
+the FIFO wrapper. Cell conservation is checked only to a bounded depth.
+``make formal`` runs every task of
+every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
+prints one line a proof and fails on any proof that fails, is left undecided,
+errors or runs past 15 minutes (``FORMAL_TIMEOUT``).
 
 Yosys reads the designs through ``read_slang``, which takes only immediate
 assertions. Every property is therefore written twice: as an immediate
 assertion in the proof harness, with the little history it needs kept in
 registers, and as concurrent SVA in a checker module that is bound into the
-design for simulation. Note that ``read_slang`` drops the concurrent
-assertions inside the RTL, so the proofs do not cover them.
+design for simulation. Note that ``read_slang`` defines ``SYNTHESIS``, so
+every assertion the RTL keeps under ``ifndef SYNTHESIS``, its ``FORMAL``
+branches included, never reaches a proof. The harnesses therefore assert
+everything they prove themselves.
 
 Spill ordering rule
 ~~~~~~~~~~~~~~~~~~~
@@ -138,6 +142,181 @@ assertions disabled, to see which ordering property the fault breaks.
      - ``a_ring_charge``
      - ``a_ring_empty_on_append`` (9)
 
+Cell pool
+~~~~~~~~~
+
+The harness ``dv/formal/cell/fv_cell.sv`` drives one ``gtm_cell`` at 32
+cells, four a class, with both writers and frames of at most four cells
+(``FRAME_CELLS`` 4). Payloads and byte counts are fixed, and the RAM model in
+``dv/formal/cell`` stores only the narrow arrays, because data never steers
+the pool. The environment follows the rules of the design notes:
+
+- Every frame runs from SOF to EOF on its writer. Writer 1 may change class
+  at any beat, with at most one open frame a class, and holds an offered beat
+  until it is taken.
+- A writer-0 SOF needs four available cells, or eight when writer 1 took a
+  SOF in the last two cycles. A writer-1 SOF needs eight. ``i_ext_resv``
+  carries the rest of every open writer-1 frame, as the spill unit does.
+- The spill exit rule: no writer-0 SOF of a class that has a writer-1 frame
+  between its SOF and ``o_wr1_append``.
+- The reader dequeues any class with a complete frame and enables reads in
+  any cycle. Reset may come in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+     - Task
+   * - Conservation: free cells, cells waiting for release and every class's
+       cells plus its unwritten tail add up to the pool, the free count
+       equals the two banks, no class is open on both writers, the unwritten
+       cells are distinct, every allocation finds a ready cell, the free count
+       never exceeds 24, no read meets a blocked bank, no write queue or
+       scrap record overflows
+     - ``a_conservation``, ``a_free_banks``, ``a_open_exclusive``,
+       ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
+       ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
+     - ``cell_cell_conserve``
+   * - The cell count and the free count alone (the first two above)
+     - ``a_count``, ``a_count_banks``
+     - ``cell_cell_count``
+   * - One writer per class: no class has frames of both writers between SOF
+       and append, no class is open on both writers, and no writer-1 beat is
+       taken while writer 0 holds its class
+     - ``a_one_writer``, ``a_open_one_writer``, ``a_wr1_not_on_wr0``
+     - ``cell_cell_writer``
+   * - Progress: every frame of either writer is appended at most 24 cycles
+       after its EOF, a frame leaves the append FIFO only by its append, and
+       the append FIFO always has room for an EOF
+     - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pop_is_append``,
+       ``a_pend_room``
+     - ``cell_cell_progress``
+
+The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
+The writer proof watches one class, given on a free input that stays fixed,
+so it holds for every class. The hand-over of the design notes (side runs and
+the join) is not in the RTL yet, so none of these proofs covers it. It
+replaces the class lock by a per-tail rule, so the writer proof will then
+watch the main and side tails of the class instead of the lock.
+
+Cut points
+^^^^^^^^^^
+
+The writer and progress tasks remove any assertion of the RTL and replace a
+few nets with free values
+(``cutpoint``). A cut only adds behaviour, so a property proved with it holds
+for the design.
+
+- Writer: the append condition ``pend_done``, ``wr1_room``, ``avail_r`` and
+  the reader's head flags. Appends may then come in any cycle that has a
+  waiting frame, and writer 1 is offered the port in any cycle without an
+  ingress beat.
+- Progress: the beat's cell ``wr_cell`` (so a beat may go to either bank),
+  the reader's next cell, frame flag and command valid (so it may read any
+  bank the bank does not block), ``wr1_room``, ``avail_r`` and the head
+  flags.
+
+The writer task also takes three facts of the append FIFO as assumptions,
+each proved by another task:
+
+- it has room for every EOF (``a_pend_room`` of the progress task);
+- a frame of the watched class and writer leaves it only while one is
+  waiting, and
+- the frames of the watched class waiting in it are no more than its count.
+
+The last two hold because the append FIFO is a ``gtm_fifo`` of 32 entries,
+which ``fifo_fifo_depth32`` proves returns the words pushed, in order, and
+never holds more than 32.
+
+Induction
+^^^^^^^^^
+
+Both proofs close by k-induction with k = 1. The assertions are placed in
+``always_comb`` blocks so that each one checks the current state. The
+invariants are proved with the properties:
+
+- Writer: the class lock count equals the frames of both writers between SOF
+  and append, the lock owner is the writer that has them, the open flags of
+  the pool match the harness, each writer's frames are its open frame plus
+  those waiting in the append FIFO, and the busy count the environment keeps
+  from ``o_wr1_append`` equals the frames of writer 1 plus a pending report.
+  An earlier version counted the waiting frames from the FIFO's stored words
+  instead of taking the FIFO facts above, and did not finish in 15 minutes.
+- Progress: each bank queue holds at most seven entries, its head has waited
+  at most ``AGE_LIMIT`` cycles, and its push count less its write count is
+  its fill. Each waiting frame has an age, which is larger than that of the
+  frame behind it and at least the number of frames from it to the tail. A
+  frame with ``r`` cells still queued in a bank has age plus ``3r`` at most
+  22 plus the wait of that bank's head, and a frame with no cells left in a
+  bank has seen at most its age in writes since. A frame is therefore done
+  by age 22, the frame ahead of it is older and left earlier, and it leaves
+  by age 24. The append FIFO holds at most 24 frames.
+
+Conservation
+^^^^^^^^^^^^
+
+Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla), and the
+cell count and free count alone to depth 8 (``cell_cell_count``). Earlier
+revisions of this harness reported depth 11, but they asserted only
+``a_free_bound``, because the conservation assertions sat in the RTL under
+``ifndef SYNTHESIS``. With them asserted in the harness, ``abc bmc3`` spent
+about four minutes on step 5 without finishing it, and bitwuzla took about a
+minute for step 5 alone. The count alone reached depth 9 by hand in 2 min
+on a loaded machine. Induction does not close, and we did not write the invariants it
+would need:
+
+- The count stays right only while the reader reads cells of its class that
+  were written and appended. That depends on the link RAMs, the write queues,
+  the frame table and the reader's head and next pointers agreeing with the
+  class lists, which takes an invariant over every cell.
+- An allocation finds a ready cell only because a released cell reaches the
+  ready queue four cycles after its release while admission sees it a cycle
+  after, which takes an invariant over the timing of the bitmap search.
+
+``abc pdr`` on an earlier form of the harness, in which writer 1 did not
+interleave classes, ran for four minutes without converging (it had reached
+frame 7) and was stopped. The reachable diameter is not known. By reasoning
+it is at least 25 cycles, because the pool leaves reset with 24 free cells and
+takes at most one a cycle. The bound reaches neither a full pool nor, by the
+pipeline latencies of write, append, dequeue and read, the release of a cell
+that was read. A bound near the diameter is out of reach for this harness.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+The three deliberate faults of the simulation checkers below were also run,
+each in a copy of ``gtm_cell.sv``, against the task that covers them, as
+bounded checks from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (deliberate, in a copy)
+     - Task
+     - First failing assertion (step)
+   * - Writer 1 never waits for a class held by writer 0
+     - ``cell_cell_writer``, depth 8
+     - ``a_wr1_not_on_wr0`` (2)
+   * - The free count misses the release of a scrapped cell
+     - ``cell_cell_conserve``, depth 6
+     - ``a_conservation``, ``a_free_banks`` (4)
+   * - A frame is not appended while the reader issues a cell
+     - ``cell_cell_progress``, depth 8
+     - ``a_pop_is_append`` (3)
+
+With only ``a_free_bound`` asserted, as before the conservation assertions
+moved into the harness, the second fault passed a check to depth 9.
+
+Bank allocator
+^^^^^^^^^^^^^^
+
+The harness ``dv/formal/cell/fv_cell_alloc.sv`` drives one
+``gtm_cell_alloc`` of 16 cells with any takes of a ready cell and any releases
+of held cells. It proves by k-induction (k = 6) that every cell is in exactly
+one place (held outside, free in the bitmap, or once in the ready queue), that
+the ready queue never hands out a held cell and that the free count is right.
+
 FIFO wrapper
 ~~~~~~~~~~~~
 
@@ -152,8 +331,9 @@ freely chosen word with the number of words ahead of it.
   unchanged. Since the word is chosen freely, this is data order for all
   words.
 
-It is proved with ``abc pdr`` at ``DEPTH`` 4 and at ``DEPTH`` 3, where the
-pointers wrap before a power of two. A copy with the read pointer wrapping at
+It is proved with ``abc pdr`` at ``DEPTH`` 4, at ``DEPTH`` 3, where the
+pointers wrap before a power of two, and at ``DEPTH`` 32, the size of the
+pool's append FIFO, for the writer proof of the cell pool. A copy with the read pointer wrapping at
 the power of two fails ``a_order`` at ``DEPTH`` 3. ``NEVER_FULL`` is not
 proved.
 
@@ -170,15 +350,58 @@ Simulation checkers
   no return exceeds the outstanding charge, that the spill bit covers every
   staging beat, that ``ring_r`` equals the charge seen on the ports, and that
   a quiet class leaves spill mode within two cycles.
+- ``gtm_cell_sva`` checks in every ``gtm_cell`` that the free cells, the cells
+  waiting for release and the class counts (each plus its tail) add up to the
+  pool (``p_conservation``), that the free count stays below the pool less the
+  tails, that no class has frames of both writers between SOF and append or is
+  open on both, that no writer-1 beat is taken while writer 0 holds its class,
+  that every frame is appended at most 24 cycles after its EOF
+  (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
+  append by one cycle. It reads the scrap count, the two release strobes and
+  the append FIFO head inside the pool, and keeps the waiting EOFs in a queue,
+  because frames are appended in EOF order.
 
 The ring account of the checker is kept in charge, not in frames, because the
 spill unit may return a skipped run of several frames at once and a segment
 drop out of ring order.
 
-``gtm_formal_bind.sv`` binds both checkers into every instance. A testbench
+``gtm_formal_bind.sv`` binds the checkers into every instance. A testbench
 includes them by adding ``-f dv/formal/sva/sva.f`` to its Verilator command
-line after its own file list. The top-level testbench does not include them
-yet. We ran two unit benches this way, built in ``build/formal``:
+line after its own file list, as the top-level testbench does. With the cell
+checker added we ran:
+
+- The top-level tests ``smoke``, ``bad_frames``, ``reset_mid``,
+  ``deep_spill``, ``deep_exit_inflight``, ``deep_wr_err`` and
+  ``deep_line_rate_small``: all pass, so no checker fires in pool A or pool B.
+- ``unit-cell`` with ``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds
+  added by hand to the bench's file list: all 39 tests pass.
+- ``unit-cell`` on three copies of ``gtm_cell.sv``, each with one deliberate
+  fault and the RTL's own assertions compiled out (``SYNTHESIS`` defined). The
+  checkers find each fault on their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (deliberate, in a copy)
+     - Checker that fires
+     - Tests
+   * - Writer 1 never waits for a class held by writer 0
+       (``wr1_class_held`` tied low)
+     - ``p_wr1_not_on_wr0``
+     - ``lock_b``, ``lock_s``, ``two_writers_b_1``
+   * - The free count misses the release of a scrapped cell
+     - ``p_conservation``
+     - ``errors_a``, ``errors_s``
+   * - A frame is not appended while the reader issues a cell
+     - ``p_append_bound``
+     - ``b2b_a``, ``drain_rate_a``, ``drain_rate_b``
+
+The bench itself reports the first fault in the same cycle and stops, so its
+two checks of a writer-1 SOF on a held class were also removed from that copy.
+With the third fault, ``pressure_b`` and ``random_s_1`` stop earlier on the
+bench's own head-length check.
+
+Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
 - ``unit-spill``: 24 tests pass. ``drain_steady_60`` and ``drain_steady_1500``
@@ -191,9 +414,10 @@ yet. We ran two unit benches this way, built in ``build/formal``:
 Results
 ~~~~~~~
 
-``make formal`` runs the proofs one after another on one core. The times are
-from one run. The two pool proofs are listed for completeness and are
-described with the pool.
+``make formal`` ran the proofs three at a time on a shared machine with about
+13 runnable jobs on 8 cores, so the times, which are wall times from that
+one run, are slower than on an idle machine. The whole target took 5 min 39 s
+(372 s of CPU).
 
 .. list-table::
    :header-rows: 1
@@ -205,11 +429,31 @@ described with the pool.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 43 s
+     - 73 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 7 s
+     - 9 s
+   * - ``cell_alloc``
+     - smtbmc yices
+     - proved, k-induction with k = 6
+     - 70 s
+   * - ``cell_cell_conserve``
+     - smtbmc bitwuzla
+     - bounded, depth 6
+     - 125 s
+   * - ``cell_cell_count``
+     - smtbmc bitwuzla
+     - bounded, depth 8
+     - 119 s
+   * - ``cell_cell_writer``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
+     - 12 s
+   * - ``cell_cell_progress``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
+     - 253 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
@@ -217,14 +461,8 @@ described with the pool.
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 2 s
-   * - ``cell_alloc`` (pool)
-     - smtbmc yices
-     - proved, k-induction with k = 6
-     - 31 s
-   * - ``cell_cell`` (pool)
-     - abc bmc3
-     - bounded, depth 11
-     - 16 s
-
-The whole target took 1 min 41 s.
+     - 20 s
+   * - ``fifo_fifo_depth32``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 1
+     - 3 s
