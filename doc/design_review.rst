@@ -3,7 +3,8 @@ Design review record
 
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it step by step. A second review of the
-plan added cases S1 to S6. Each row gives the failing case, its severity, the
+plan added cases S1 to S6, and a review of the counter store (one register
+file with per-counter deltas and a fold pipeline) added cases C1 to C7. Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
 bench's ``tests.txt``.
@@ -149,3 +150,64 @@ bench's ``tests.txt``.
      - Each block header repeats the previous block's record-start map, and
        the newest block's map is kept on chip
      - Spill bench ``rd_slverr_garbage``, ``rd_slverr_newest``, ``skip_at_ring_end``
+   * - C1
+     - A counter clear at F0 in c2 writes in c5. A read at F0 in c5, or a
+       sweep fold of that slot at F0 in c4, reaches F2 after the clear has
+       left F3, so forwarding from F3 alone returns and writes back the old
+       word
+     - low
+     - No RTL fault, because the store already keeps the last two written
+       sums with slot and valid bit and matches F3 first, then the older two.
+       The specification now states this history and its order
+     - Regs bench ``c1_clear_read``, ``c1_clear_sweep``
+   * - C2
+     - The sweep takes a slot (word 1000, delta 7) in the cycle before a
+       clear of every counter, and a literal reading zeroes only its copied
+       delta, so 1000 is written back with the live bit set
+     - low
+     - No RTL fault. The specification now says the operations in F1 and F2
+       become zero writes with the live bit set, and that the live bit is
+       sampled in F0
+     - Regs bench ``c2_clear_all_fold`` (folds in F1 and in F2 at the clear)
+   * - C3
+     - An event in the first access cycle of a write to ``CNT_CLEAR`` is lost
+       if the clear zeroes every delta
+     - low
+     - No RTL fault. The specification now says every delta restarts from the
+       events of that cycle, and the meeting table names ``CNT_CLEAR.all``
+     - Regs bench ``c3_clear_event``
+   * - C4
+     - Five frames folded into word 5, then a reset with no access. The live
+       bits' gated clock was not enabled in reset, so the count would survive
+     - high
+     - No RTL fault. The clock-gate enable of the live bits includes reset,
+       and the stage and history valid bits reset. The specification now says
+       so
+     - Regs bench ``c4_reset_live`` (read in the first cycle after reset)
+   * - C5
+     - The meeting table promised every read the events before its first
+       access cycle, while a high-word read of the latched counter returns
+       bits latched by the earlier low-word read
+     - low
+     - No RTL fault. The table row is limited to low-word reads and to
+       high-word reads that return the current high word, and a row gives
+       the latched case
+     - Regs bench ``c5_high_latch``
+   * - C6
+     - A low read of ``LOCAL_RX_BYTES[0]`` returns ``0xFFFFFFF0``, 100 bytes
+       arrive and ``SPAN_RX_ERR[3]`` is cleared. The RTL released the latch
+       on any counter clear, so the high read returned 1 and the pair tore
+     - low
+     - RTL fixed: only a clear of the latched counter (either word) or
+       ``CNT_CLEAR.all`` releases the latch, which reset invalidates. The
+       specification names the clears and the state after reset
+     - Regs bench ``c6_other_clear``
+   * - C7
+     - ``HBM_LOST_FRAMES`` was defined per frame while its source pulses once
+       per run of skipped lanes, and ``REFILL_FRAMES`` excluded drain-through
+       frames that its source counts
+     - low
+     - The counter table now follows the spill unit's events: runs of lost
+       records, and every frame appended through the refill writer. The spill
+       unit is unchanged
+     - Regs bench ``c7_deep_events`` (the store's side only)

@@ -128,8 +128,9 @@ Global and interrupt registers
   100 Gb/s. The value 3 is refused.
 - ``quanta_step`` is the number of 1/1024 pause quanta that one core cycle
   lasts at 100 Gb/s. 500 is exact for a 400 MHz clock (2.5 ns over 5.12 ns).
-- Writing 1 to ``CNT_CLEAR.all`` clears every counter, as a write to each of
-  them would.
+- Writing 1 to ``CNT_CLEAR.all`` clears every counter in the first access
+  cycle, as a write to each of them in that cycle would. An event presented
+  in that cycle is counted after the clear.
 
 Interrupt causes
 ----------------
@@ -162,7 +163,8 @@ one cycle later.
      - a spilled frame dropped because no HBM segment was free
    * - 5
      - ``frames_lost``
-     - a frame dropped because its record header was in a bad HBM block
+     - a run of records dropped by the unpacker, as counted by
+       ``HBM_LOST_FRAMES``
 
 Port configuration registers
 ----------------------------
@@ -708,7 +710,8 @@ counter ``X`` of class ``c`` is at ``X + 8c``.
      - client bytes of those frames
    * - ``0x2000 + 8c``
      - ``REFILL_FRAMES[c]``
-     - frames appended to pool B from HBM
+     - frames appended to pool B through the refill writer, drain-through
+       frames included
    * - ``0x2040 + 8c``
      - ``REFILL_BYTES[c]``
      - client bytes of those frames
@@ -717,7 +720,8 @@ counter ``X`` of class ``c`` is at ``X + 8c``.
      - frames delivered with the HBM error flag
    * - ``0x20C0 + 8c``
      - ``HBM_LOST_FRAMES[c]``
-     - frames dropped because their record header was in a bad block
+     - runs of lost records, one per run of lanes that the unpacker skips
+       (see below)
    * - ``0x2100 + 8c``
      - ``SEG_DROP_FRAMES[c]``
      - spilled frames dropped because no HBM segment was free
@@ -734,6 +738,18 @@ counters (``RX_ERR``, ``RUNT``, ``GIANT``, ``MAC_CTRL``) use the class the
 receive side reports for the frame. A byte counter adds the frame's client
 bytes, without FCS, preamble or gap.
 
+Two deep-path counters follow the events of the spill unit rather than their
+names:
+
+- ``HBM_LOST_FRAMES`` counts runs, not frames. The unpacker skips lanes from a
+  record header it cannot trust (one in a bad block with no known record
+  starts, or one that fails its check in a good block) to the next known
+  record start, and counts one when the run ends. A run holds one record or
+  more, so two record headers of class 2 in one bad block add 1.
+- ``REFILL_FRAMES`` and ``REFILL_BYTES`` count every frame appended to pool B
+  by the refill writer. A drain-through frame never goes to HBM and is still
+  counted, once.
+
 Reading and clearing counters
 -----------------------------
 
@@ -741,8 +757,11 @@ Reading and clearing counters
   the same value. A read of the high word of that counter returns the latched
   bits, so a low-then-high read pair never tears, and so does every further
   high-word read until the next low-word read. A high-word read returns the
-  counter's current high word instead when the last low-word read was of
-  another counter, or when a counter clear came after it.
+  counter's current high word instead in three cases: no low-word read has
+  been made since reset, the last low-word read was of another counter, or
+  the counter itself has been cleared since that read (by a write to either
+  of its words or by ``CNT_CLEAR.all``). A clear of any other counter leaves
+  the latched bits in place.
 - A write of any value to either word of a counter clears the whole counter,
   whatever ``PSTRB`` holds. Writing 1 to ``CNT_CLEAR.all`` clears every counter
   in the same cycle.
@@ -758,13 +777,21 @@ Requests that meet on one register
    * - Requests
      - Outcome
    * - Counter event in the first access cycle of a write that clears the
-       counter
+       counter, by its own address or by ``CNT_CLEAR.all``
      - The clear goes first, so the counter holds exactly that event
        afterwards. Every event presented in an earlier cycle is cleared
-   * - Counter event and a read of that counter
+   * - Counter event and a low-word read of that counter, or a high-word
+       read that returns the current high word
      - The read returns exactly the events presented before its first access
        cycle. An event in that cycle or later is left for the next read, and
        is never lost
+   * - Counter event between a low-word read and a high-word read of the
+       latched counter
+     - The high-word read returns the latched bits, which leave out the
+       event. The next low-word read includes it
+   * - A clear of another counter between a low-word read and a high-word
+       read
+     - The high-word read returns the latched bits
    * - Events on one counter in consecutive cycles
      - All counted. Each counter has one source, which reports at most one
        event a cycle, so two events never meet on one counter in a cycle
@@ -820,13 +847,20 @@ ASAP7 mapping it is three ``fakeregfile_128x64`` macros.
 A fold adds a delta to its word through a four-stage pipeline with one
 operation a cycle:
 
-- F0 takes the slot. It reads the word, copies the delta and restarts the
-  delta from the events of that cycle.
-- F1 waits for the RAM word.
-- F2 adds the copied delta to the newest value of the word. The RAM read in F0
-  misses the three words written from that cycle on, so a match with one of
-  them takes the pipeline's copy instead.
+- F0 takes the slot. It reads the word, samples the live bit, copies the
+  delta and restarts the delta from the events of that cycle.
+- F1 waits for the RAM word and compares the slot with the sums that F2
+  must not take from the RAM.
+- F2 adds the copied delta to the newest value of the word.
 - F3 writes the sum and sets the live bit.
+
+The RAM read in F0 misses the sums written in that cycle and in the two
+after it. When an operation reaches F2, one of them is in F3 and the other
+two have left the pipeline, so a history after F3 keeps the last two sums
+written, each with its slot and a valid bit. F2 takes its base from the first
+match, youngest first: the sum in F3, the sum written one cycle earlier, the
+sum written two cycles earlier. With no match it takes the RAM word, or zero
+if the live bit sampled in F0 was clear.
 
 A sweep offers one slot a cycle in turn and folds it when its delta is not
 zero. A register access takes F0 ahead of the sweep, which then waits a
@@ -836,10 +870,16 @@ cycle:
   exactly the events before F0 (the first access cycle). The sum leaves F3 in
   the fourth access cycle and ``PRDATA`` is loaded from it, which gives the
   four wait states;
-- a counter write is a fold that writes zero and drops the old delta;
-- a write to ``CNT_CLEAR.all`` takes F0 with no slot, clears every delta and
-  live bit, and zeroes the sums in F1 and F2. A sum written in that same cycle
-  is masked by its cleared live bit.
+- a counter write is a fold that writes zero with the live bit set. It drops
+  the copied delta, and the delta restarts from the events of that cycle,
+  which are kept;
+- a write to ``CNT_CLEAR.all`` takes F0 with no slot. In that cycle every
+  delta restarts from the events of the cycle and every live bit is cleared.
+  The operations in F1 and F2 become zero writes, as a counter write does:
+  their sums are forced to zero and written in F3 with the live bit set, so
+  the words, live bits and deltas they took before the clear are dropped. A
+  sum written by F3 in the clear's own cycle carries an old count, and the
+  clear of the live bits wins over its set, which masks it.
 
 An APB transfer lasts at least three cycles and takes F0 in one of them, so
 the sweep advances in two cycles out of three and returns to every slot within
@@ -853,14 +893,19 @@ Every delta runs on its own clock from the clock-gate wrapper, enabled in a
 cycle with an event, a take or a clear of its slot, and in reset. A kind whose
 source reports one class a cycle (every kind but the PFC and HBM response
 counters) adds through one adder shared by its classes. The live bits are
-clocked only in a cycle that writes a sum or clears every counter.
+clocked only in a cycle that writes a sum or clears every counter, and in
+reset.
 
-The register file is not reset and never swept. Reset and ``CNT_CLEAR.all``
-act on the 288 live bits and the deltas only, so no access has to wait after
-either.
+The register file is not reset and never swept. Reset clears the 288 live
+bits, restarts every delta with no events and clears the valid bits of the
+four stages and of the write history, so a count folded before reset reads as
+zero after it. ``CNT_CLEAR.all`` acts on the live bits, the deltas and F1 and
+F2 only. No access has to wait after either.
 
 The unit testbench (``make unit-regs``) checks this store alone. It drives
 events on every kind, in one test as often as each source allows with frames
 up to the maximum, places reads and clears at the shortest APB spacing, often
 on the slot being folded, and compares every read with its own count of the
-events.
+events. Its directed tests (``c1_clear_read`` to ``c7_deep_events``) run the
+cases of the counter store's design review through the APB port of the whole
+register block, cycle by cycle.

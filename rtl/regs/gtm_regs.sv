@@ -82,6 +82,7 @@ module gtm_regs
   logic [APB_ADDR_W-1:CNT_CLASS_LSB]             hold_addr_r;
   logic                                          hold_valid_r;
   logic                                          hold_hit;
+  logic                                          hold_clear;
 
   // Never counted: l2s admission has no spill path.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,10 +206,14 @@ module gtm_regs
                        : (hold_hit ? hold_r : cnt_rd_count[CNT_COUNT_W-1:APB_DATA_W]);
 
   // HIGH WORD LATCH
+  // Only a clear of the latched counter itself releases the latch. A clear of
+  // another counter leaves it, so the pair read around it still does not tear.
+  assign hold_clear = clear_all || (cnt_write && hold_hit);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
-    end else if (clear_all || cnt_write) begin
+    end else if (hold_clear) begin
       hold_valid_r <= 1'b0;
     end else if (cnt_rd_valid && !cnt_high) begin
       hold_valid_r <= 1'b1;

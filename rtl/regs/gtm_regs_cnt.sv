@@ -282,7 +282,8 @@ module gtm_regs_cnt
 
   // LIVE BITS
   // A write in the cycle of a clear of every counter still carries an old
-  // count, so the clear wins. The bits are clocked only when one can change.
+  // count, so the clear wins. The bits are clocked only when one can change,
+  // and in reset, because their clear is synchronous.
   logic live_clk;
 
   gtm_clk_gate u_live_clk_gate (
