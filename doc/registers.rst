@@ -879,7 +879,10 @@ cycle:
   their sums are forced to zero and written in F3 with the live bit set, so
   the words, live bits and deltas they took before the clear are dropped. A
   sum written by F3 in the clear's own cycle carries an old count, and the
-  clear of the live bits wins over its set, which masks it.
+  clear of the live bits wins over its set, which masks it. It also enters
+  the write history, but the only operation that could match it there is
+  the one in F1 at the clear, whose sum is forced to zero anyway, because
+  the clear itself holds F0.
 
 An APB transfer lasts at least three cycles and takes F0 in one of them, so
 the sweep advances in two cycles out of three and returns to every slot within
