@@ -59,7 +59,7 @@ $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit-%/Vtb
 	scripts/run_tests.sh $< dv/unit/$*/tests.txt $(BUILD)/unit-$*/logs
 
-$(BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) $(wildcard dv/formal/sva/*)
+$(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) $(wildcard dv/formal/sva/*)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o ../Vtb

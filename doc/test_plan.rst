@@ -321,3 +321,124 @@ Not covered yet
 - DRR weights and strict priority are exercised but their shares are not
   measured.
 - Functional cover points are not collected yet.
+
+Register tests
+--------------
+
+These tests read the register map section as a table of offsets, access types,
+implemented bits and reset values, kept in ``dv/tb/tb_reg_tests.svh``. The C
+header is compiled into the testbench (``dv/tb/tb_regs_header.c``), so the
+header is checked against the same table and against the block over APB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and expectation
+     - Covers
+   * - ``reg_map``
+     - Every register and both words of every counter read their reset value.
+       Each RW register is written with all ones, zeros, 0xA5A5A5A5 and
+       0x5A5A5A5A: bits outside its fields read zero, and a value out of a
+       checked range returns ``PSLVERR`` and changes nothing. RO registers
+       refuse writes, W1C and WO registers read zero, and a counter write
+       clears. 42 unmapped addresses in every block return ``PSLVERR`` and read
+       zero. Byte strobes merge, and a checked field is judged on the merged
+       word. A second read of the whole map finds the reset values again.
+       Every transfer takes exactly one wait state
+     - Register map, APB timing
+   * - ``reg_header``
+     - Each register of the header at its header offset and class stride,
+       with the header's reset value and field bits, against the table and
+       against the block; cause bits and write limits
+     - C header
+   * - ``counters_mixed``
+     - Both ports carry runts, giants, errored frames, MAC control frames,
+       errored and good PFC frames and untagged frames (default classes 3 and
+       5), classes 6 and 7 lossy with both transmit ports slowed, and class 1
+       of span-to-local spilled. Every per-class counter is compared with the
+       model, and spilled frames and bytes equal refilled ones. Then
+       ``CNT_CLEAR``, a second round and a clear of one counter through its
+       high word with no byte strobe
+     - Counters, per class
+   * - ``counter_race``
+     - Back-to-back reads of ``LOCAL_RX_FRAMES[3]`` while 60-byte frames
+       arrive at line rate, and a clear in the middle. Each read must hold
+       every frame whose ``tlast`` came at least 12 cycles before its first
+       access cycle and none after it, and the final count must hold exactly
+       the frames after the clear within the same window
+     - Counter events meeting reads and clears
+   * - ``irq_overrun``
+     - Each partner in turn ignores our XOFF while its class is paused at the
+       other end, so both directions overrun. The sticky bits, the enable
+       mask, ``o_irq`` one cycle after ``PREADY`` of the enabling or clearing
+       write, write one to clear, and ``L2S_OVERRUN_DROP`` and
+       ``S2L_OVERRUN_DROP`` equal to the frames the model finds missing
+     - Interrupts, overrun counters
+   * - ``irq_seg_drop``
+     - ``SEG_COUNT`` 1 and one class spilling 170 KB: ``SEG_DROP_FRAMES``
+       equals the frames missing, refilled frames equal spilled less dropped,
+       and only cause 4 is set
+     - Segment exhaustion
+   * - ``reg_spill_refuse``
+     - ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` refused while class
+       5 spills and accepted after it has left spill mode
+     - Rejected writes
+   * - ``reg_reset_mid``
+     - Registers away from reset, traffic both ways, a reset in mid-traffic
+       with a frame on each port and an APB read in the first cycle after it,
+       then the whole map at reset and every counter equal to the model
+     - Reset in mid-traffic
+
+Spill hand-over tests
+---------------------
+
+``handover_60``, ``_65``, ``_300``, ``_1500``, ``_9212`` and ``_mix`` hold
+class 3 under one local pause until it spills, with 60% load of one frame
+size (or the random mix) from the far end, 500 ns reads and 20% write
+backpressure. After the XON the class must leave spill mode while the load
+continues, and in the next ``WINDOW`` cycles (50,000 in ``make test-top``,
+200,000 in the long list) no byte may reach HBM and the spill clock enable may
+be high in under 1% of cycles. The model checks order and exactly-once on
+every frame. The time from the end of the pause to the exit is printed.
+``handover_churn`` runs random local pauses of 1,000 to 20,000 quanta on
+random classes with random sizes at 70% load, with spill and refill targets of
+300 and 200 cells, and needs at least 16 exits with every entry matched by an
+exit at the end.
+
+Headroom at distance
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and expectation
+     - Covers
+   * - ``span_km_sweep``
+     - ``S2L_HEADROOM`` at 0, 10, 100 and 120 km and with ``HDRM_EXTRA``
+       changed. With ``S2L_POOL_LIMIT`` at 15,000,000 and class 1 filling
+       under a local pause, XOFF comes at half the shared pool of 120 km,
+       changing to 100 km sends XON and the class fills to half the new
+       shared pool, and going back to 120 km holds XOFF. Every XON must find
+       the class below its XON level
+     - Headroom formula, thresholds following ``SPAN_KM``
+   * - ``alpha_shares``
+     - Shared pool of 200,000 bytes, class 2 at alpha 1/4 fills alone, then
+       class 5 at alpha 1. They must stop at S/5 and at half of what class 2
+       left, within one frame below and eight above, send no PFC change for
+       20,000 cycles while held, and send XON only below their XON levels
+     - Dynamic thresholds, R2
+   * - ``lossless_100km``, ``lossless_mix_100km`` (long)
+     - 100 km of fiber with ``S2L_POOL_LIMIT`` cut to the headroom plus 1 MB.
+       A local pause of every class for 900,000 cycles while the far end
+       sends 8,000 frames of 60 to 9,212 bytes at line rate, random pauses
+       from the far end, then random local pauses during the drain. No drop,
+       order and exactly-once, use within ``P`` every cycle in both
+       directions, and the headroom actually used is printed. The mix variant
+       has classes 6 and 7 lossy (R14)
+     - Lossless target, R1, R14
+
+Every test prints the longest continuous XOFF that each partner received.
+The R11 refresh cases at 10 ms are the ``r11_refresh_*`` runs of the long
+list.

@@ -39,6 +39,7 @@ module gtm_apb_bfm
     logic                  write;
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
     bit                    posted;      // checked here, nobody waits for it
     bit                    expect_err;
   } request_t;
@@ -47,6 +48,11 @@ module gtm_apb_bfm
   logic [APB_DATA_W-1:0] rdata_of[longint];
   logic                  slverr_of[longint];
   longint                issued = 0;
+  int                    last_waits = 0;       // wait states of the last transfer
+  int                    min_waits = 1 << 30;  // over every transfer since the last clear
+  int                    max_waits = 0;
+  longint                last_access_cycle = 0;  // first access cycle of the last transfer
+  longint                last_ready_cycle = 0;   // cycle in which PREADY was high
   longint                completed = 0;
   event                  request_event;
 
@@ -62,10 +68,11 @@ module gtm_apb_bfm
       o_pwrite  <= req.write;
       o_paddr   <= req.addr;
       o_pwdata  <= req.write ? req.wdata : '0;
-      o_pstrb   <= req.write ? 4'hF : 4'h0;
+      o_pstrb   <= req.write ? req.strb : 4'h0;
       @(posedge i_clk);
       o_penable <= 1'b1;
       waited = 0;
+      last_access_cycle = now + 1;
       do begin
         @(posedge i_clk);
         waited++;
@@ -74,6 +81,10 @@ module gtm_apb_bfm
           break;
         end
       end while (!i_pready);
+      last_ready_cycle = now;
+      last_waits = waited - 1;
+      if (last_waits < min_waits) min_waits = last_waits;
+      if (last_waits > max_waits) max_waits = last_waits;
       if (req.posted) begin
         if (i_pslverr !== req.expect_err)
           tb_error($sformatf("apb: write %h to %h gave PSLVERR %b, expected %b", req.wdata, req.addr,
@@ -103,12 +114,13 @@ module gtm_apb_bfm
   // setup phase in the following cycle.
   task automatic access(input logic write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                        output logic slverr);
+                        output logic slverr, input logic [3:0] strb = 4'hF);
     request_t req;
     longint   id = issued;
     req.write = write;
     req.addr  = addr;
     req.wdata = wdata;
+    req.strb  = strb;
     req.posted = 1'b0;
     req.expect_err = 1'b0;
     issued++;
@@ -128,6 +140,7 @@ module gtm_apb_bfm
     req.write = 1'b1;
     req.addr  = addr;
     req.wdata = data;
+    req.strb  = 4'hF;
     req.posted = 1'b1;
     req.expect_err = expect_err;
     issued++;
@@ -141,10 +154,10 @@ module gtm_apb_bfm
   endtask
 
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
-                       input bit expect_err = 1'b0);
+                       input bit expect_err = 1'b0, input logic [3:0] strb = 4'hF);
     logic [APB_DATA_W-1:0] unused;
     logic                  slverr;
-    access(1'b1, addr, data, unused, slverr);
+    access(1'b1, addr, data, unused, slverr, strb);
     if (slverr !== expect_err)
       tb_error($sformatf("apb: write %h to %h gave PSLVERR %b, expected %b", data, addr, slverr,
                          expect_err));

@@ -42,6 +42,8 @@ module gtm_link_partner
   int          lapses = 0;
   int          xoff_frames[NUM_PRIOS];
   int          xon_frames[NUM_PRIOS];
+  longint      longest_xoff = 0;        // cycles of the longest continuous XOFF seen
+  longint      xoff_since[NUM_PRIOS];
 
   // STATE
   gtm_frame    gen_q[NUM_PRIOS+1][$];  // per priority, then untagged
@@ -83,6 +85,7 @@ module gtm_link_partner
     for (int p = 0; p < NUM_PRIOS; p++) begin
       timer_end[p]   = 0.0;
       xoff_held[p]   = 1'b0;
+      xoff_since[p]  = -1;
       xoff_frames[p] = 0;
       xon_frames[p]  = 0;
     end
@@ -134,22 +137,38 @@ module gtm_link_partner
     for (int p = 0; p < NUM_PRIOS; p++) begin
       timer_end[p] = 0.0;
       xoff_held[p] = 1'b0;
+      xoff_since[p] = -1;
     end
     far_free = 0.0;
   endfunction
 
   // PFC FROM THE BLOCK
+  function automatic void end_xoff(int prio);
+    if (xoff_since[prio] >= 0 && now - xoff_since[prio] > longest_xoff) longest_xoff = now - xoff_since[prio];
+    xoff_since[prio] = -1;
+  endfunction
+
+  // Longest XOFF so far, one still running included
+  function automatic longint longest_xoff_now();
+    longint longest = longest_xoff;
+    for (int p = 0; p < NUM_PRIOS; p++)
+      if (xoff_since[p] >= 0 && now - xoff_since[p] > longest) longest = now - xoff_since[p];
+    return longest;
+  endfunction
+
   function automatic void apply_pfc(gtm_frame f);
     pfc_fields_t fields = decode_pfc(f);
     pfc_log.push_back(f);
     for (int p = 0; p < NUM_PRIOS; p++) begin
       if (!fields.enable[p]) continue;
       if (fields.times[p] == 16'h0) begin
+        end_xoff(p);
         xon_frames[p]++;
         xoff_held[p] = 1'b0;
         timer_end[p] = real'(now);
       end else begin
         xoff_frames[p]++;
+        if (xoff_since[p] < 0) xoff_since[p] = now;
         xoff_held[p] = 1'b1;
         timer_end[p] = real'(now) + real'(fields.times[p]) * quantum_cycles(rate);
       end
@@ -163,6 +182,7 @@ module gtm_link_partner
       for (int p = 0; p < NUM_PRIOS; p++) begin
         timer_end[p] = 0.0;
         xoff_held[p] = 1'b0;
+        xoff_since[p] = -1;
       end
     end else begin
       // Frames from the block enter the fiber
@@ -184,6 +204,7 @@ module gtm_link_partner
       // Timer lapse while the block still holds XOFF
       for (int p = 0; p < NUM_PRIOS; p++) begin
         if (xoff_held[p] && real'(now) >= timer_end[p]) begin
+          end_xoff(p);
           xoff_held[p] = 1'b0;
           lapses++;
           if (check_lapse)

@@ -56,10 +56,31 @@ class gtm_model;
   // A bad HBM block may deliver a flagged frame with other bytes or length, or
   // drop frames, so with hbm_err_loose those outcomes are counted, not failed.
   bit       hbm_err_loose = 1'b0;
+  bit       tail_loss_ok = 1'b0;     // with hbm_err_loose, frames missing at the end are counted too
   longint   hbm_err_seen = 0;        // flagged frames at local TX
   longint   hbm_err_undecoded = 0;   // flagged frames that name no testbench frame
   longint   hbm_gap_frames = 0;      // lossless frames skipped while loose
   longint   pause_violations = 0;
+
+  // PER-CLASS COUNTS, by the class the receiving port gives the frame
+  longint   rx_data_c[2][NUM_CLASSES];
+  longint   rx_bytes_c[2][NUM_CLASSES];
+  longint   rx_err_c[2][NUM_CLASSES];
+  longint   runt_c[2][NUM_CLASSES];
+  longint   giant_c[2][NUM_CLASSES];
+  longint   mac_ctrl_c[2][NUM_CLASSES];
+  longint   tx_data_c[2][NUM_CLASSES];   // by transmit port
+  longint   tx_bytes_c[2][NUM_CLASSES];
+  longint   lossy_drop_bytes[2][NUM_CLASSES];
+  // With expect_overrun the partner ignores our XOFF, so lossless frames may be
+  // dropped at admission. Missing lossless frames are then counted here.
+  bit       expect_overrun = 1'b0;
+  longint   overrun_drops[2][NUM_CLASSES];
+  longint   overrun_drop_bytes[2][NUM_CLASSES];
+  // An XON must find the class below its XON level, judged with the slack of
+  // the XOFF prediction (review case R2)
+  bit       check_xon_level = 1'b0;
+  longint   xon_level_checked = 0;
 
   function void clear();
     for (int d = 0; d < 2; d++) begin
@@ -74,6 +95,17 @@ class gtm_model;
         pfc_tx_class[d][c] = 0;
         xoff_rises[d][c]   = 0;
         xon_sent[d][c]     = 0;
+        rx_data_c[d][c]    = 0;
+        rx_bytes_c[d][c]   = 0;
+        rx_err_c[d][c]     = 0;
+        runt_c[d][c]       = 0;
+        giant_c[d][c]      = 0;
+        mac_ctrl_c[d][c]   = 0;
+        tx_data_c[d][c]    = 0;
+        tx_bytes_c[d][c]   = 0;
+        lossy_drop_bytes[d][c] = 0;
+        overrun_drops[d][c] = 0;
+        overrun_drop_bytes[d][c] = 0;
       end
       pfc_scapy_matches[d] = 0;
       for (int p = 0; p < NUM_PRIOS; p++) begin
@@ -165,6 +197,7 @@ class gtm_model;
     int dir = (port == PORT_LOCAL) ? DIR_L2S : DIR_S2L;
     if (f.len() < MIN_FRAME_BYTES) begin
       runts[port]++;
+      runt_c[port][rx_class_of(port, f)]++;
       return;
     end
     if (is_mac_control(f)) begin
@@ -185,20 +218,25 @@ class gtm_model;
         end
       end else begin
         mac_ctrl[port]++;
+        mac_ctrl_c[port][rx_class_of(port, f)]++;
       end
       return;
     end
     if (f.len() > MAX_FRAME_BYTES) begin
       giants[port]++;
+      giant_c[port][rx_class_of(port, f)]++;
       return;
     end
     if (f.err) begin
       rx_errs[port]++;
+      rx_err_c[port][rx_class_of(port, f)]++;
       return;
     end
     f.cls = rx_class_of(port, f);
     f.dir = dir;
     rx_data[port]++;
+    rx_data_c[port][f.cls]++;
+    rx_bytes_c[port][f.cls] += f.len();
     exp_q[dir][f.cls].push_back(f);
     buf_cells[dir][f.cls] += cells_of(f.len());
     buf_record[dir][f.cls] += record_of(f.len());
@@ -272,13 +310,20 @@ class gtm_model;
         found = 1'b1;
         for (int j = 0; j < i; j++) begin
           gtm_frame skipped = exp_q[dir][c].pop_front();
-          if (adm_cfg(dir).lossless[c] && hbm_err_loose) begin
+          if (adm_cfg(dir).lossless[c] && expect_overrun) begin
+            overrun_drops[dir][c]++;
+            overrun_drop_bytes[dir][c] += skipped.len();
+            lossless_bytes_in[dir] -= skipped.len();
+          end else if (adm_cfg(dir).lossless[c] && hbm_err_loose) begin
             hbm_gap_frames++;
             lossless_bytes_in[dir] -= skipped.len();
           end else if (adm_cfg(dir).lossless[c])
             tb_error($sformatf("dir %0d class %0d: lossless frame seq %0d missing or out of order (seq %0d came first)",
                                dir, c, skipped.seq, seq));
-          else lossy_drops[dir][c]++;
+          else begin
+            lossy_drops[dir][c]++;
+            lossy_drop_bytes[dir][c] += skipped.len();
+          end
           buf_cells[dir][c] -= cells_of(skipped.len());
           buf_record[dir][c] -= record_of(skipped.len());
         end
@@ -296,6 +341,8 @@ class gtm_model;
     buf_record[dir][expected.cls] -= record_of(expected.len());
     tx_data[port]++;
     tx_bytes[port] += f.len();
+    tx_data_c[port][expected.cls]++;
+    tx_bytes_c[port][expected.cls] += f.len();
     if (adm_cfg(dir).lossless[expected.cls])
       lossless_bytes_out[dir] += (f.err && hbm_err_loose) ? expected.len() : f.len();
 
@@ -387,6 +434,20 @@ class gtm_model;
         tb_error($sformatf("port %0d: PFC refresh offered %0d cycles after the last, half pause time is %0.0f",
                            port, f.sof_cycle - last_pfc_tx[port], half));
     end
+    if (check_xon_level) begin
+      longint slack = (dir == DIR_L2S) ? L2S_SLACK_CELLS : S2L_SLACK_BYTES;
+      longint total = model_total(dir);
+      longint delta = longint'(adm_cfg(dir).xon_delta);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!(named[c] && !xoff_now[c] && sent_xoff[port][c])) continue;
+        xon_level_checked++;
+        if (model_use(dir, c) >= threshold(dir, c, total) - delta + slack
+            || total >= shared_pool(dir) - delta + slack)
+          tb_error($sformatf("port %0d: XON for class %0d with use %0d and total %0d, XON levels %0d and %0d",
+                             port, c, model_use(dir, c), total, threshold(dir, c, total) - delta,
+                             shared_pool(dir) - delta));
+      end
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (xoff_now[c] && !sent_xoff[port][c]) xoff_rises[port][c]++;
       if (named[c] && !xoff_now[c]) xon_sent[port][c]++;
@@ -399,6 +460,11 @@ class gtm_model;
   function void cycle_check(gtm_status_t i_status, gtm_adm_evt_t i_l2s_evt, gtm_adm_evt_t i_s2l_evt);
     begin
       // Headroom: buffered use never above P
+      if (expect_overrun) begin
+        if (i_l2s_evt.overrun_drop.valid) overrun_events[DIR_L2S]++;
+        if (i_s2l_evt.overrun_drop.valid) overrun_events[DIR_S2L]++;
+        return;
+      end
       if (longint'(i_status.l2s_total) > longint'(cfg.l2s.pool_limit))
         tb_error($sformatf("l2s total %0d cells above P %0d", i_status.l2s_total, cfg.l2s.pool_limit));
       if (longint'(i_status.s2l_total) > longint'(cfg.s2l.pool_limit))
@@ -485,13 +551,31 @@ class gtm_model;
     for (int d = 0; d < 2; d++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (exp_q[d][c].size() == 0) continue;
-        if (adm_cfg(d).lossless[c])
+        if (adm_cfg(d).lossless[c] && expect_overrun) begin
+          while (exp_q[d][c].size() > 0) begin
+            gtm_frame f = exp_q[d][c].pop_front();
+            overrun_drops[d][c]++;
+            overrun_drop_bytes[d][c] += f.len();
+            lossless_bytes_in[d] -= f.len();
+            buf_cells[d][c] -= cells_of(f.len());
+            buf_record[d][c] -= record_of(f.len());
+          end
+        end else if (adm_cfg(d).lossless[c] && hbm_err_loose && tail_loss_ok) begin
+          while (exp_q[d][c].size() > 0) begin
+            gtm_frame f = exp_q[d][c].pop_front();
+            hbm_gap_frames++;
+            lossless_bytes_in[d] -= f.len();
+            buf_cells[d][c] -= cells_of(f.len());
+            buf_record[d][c] -= record_of(f.len());
+          end
+        end else if (adm_cfg(d).lossless[c])
           tb_error($sformatf("dir %0d class %0d: %0d lossless frames never delivered (first seq %0d)",
                              d, c, exp_q[d][c].size(), exp_q[d][c][0].seq));
         else begin
           lossy_drops[d][c] += exp_q[d][c].size();
           while (exp_q[d][c].size() > 0) begin
             gtm_frame f = exp_q[d][c].pop_front();
+            lossy_drop_bytes[d][c] += f.len();
             buf_cells[d][c] -= cells_of(f.len());
             buf_record[d][c] -= record_of(f.len());
           end

@@ -8,4 +8,5 @@ dv/bfm/gtm_apb_bfm.sv
 dv/bfm/gtm_hbm_slave.sv
 dv/model/gtm_ref_model.sv
 dv/tb/tb_top.sv
+dv/tb/tb_regs_header.c
 -f dv/formal/sva/sva.f

@@ -366,6 +366,8 @@
              model.rx_data[0], model.tx_data[0], model.rx_data[1], model.tx_data[1],
              model.tx_pfc[0], model.tx_pfc[1], model.total_lossy_drops(0),
              model.total_lossy_drops(1));
+    $display("longest XOFF received: local switch %0d cycles, far extender %0d cycles", u_local.longest_xoff_now(),
+             u_span.longest_xoff_now());
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, error_count);
     $finish;

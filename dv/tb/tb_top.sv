@@ -277,6 +277,9 @@ module tb_top;
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
   `include "tb_deep_tests.svh"
+  `include "tb_reg_tests.svh"
+  `include "tb_span_tests.svh"
+  `include "tb_handover_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -302,6 +305,9 @@ module tb_top;
     check_pfc_builder();
     known = 1'b0;
     foreach (known_tests[i]) if (known_tests[i] == test_name) known = 1'b1;
+    foreach (reg_test_names[i]) if (reg_test_names[i] == test_name) known = 1'b1;
+    foreach (span_test_names[i]) if (span_test_names[i] == test_name) known = 1'b1;
+    foreach (handover_test_names[i]) if (handover_test_names[i] == test_name) known = 1'b1;
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $finish;
