@@ -401,10 +401,20 @@ continues, and in the next ``WINDOW`` cycles (50,000 in ``make test-top``,
 200,000 in the long list) no byte may reach HBM and the spill clock enable may
 be high in under 1% of cycles. The model checks order and exactly-once on
 every frame. The time from the end of the pause to the exit is printed.
-``handover_churn`` runs random local pauses of 1,000 to 20,000 quanta on
-random classes with random sizes at 70% load, with spill and refill targets of
-300 and 200 cells, and needs at least 16 exits with every entry matched by an
-exit at the end.
+``handover_churn`` sends random sizes at 80% load on classes 1 to 3 with
+random local pauses of 1,000 to 20,000 quanta on them, spill and refill
+targets of 300 and 200 cells, and needs at least 16 exits with every entry
+matched by an exit at the end.
+
+``handover_after_entry`` and ``handover_join_before_append`` are the top-level
+forms of ordering findings 5 and 6. Class 2 alone runs at line rate with
+frames of 60 to 64 bytes (60 to 130 after one short pause for the second),
+spill and refill targets of 200 and 160 cells, and local TX moving between
+line rate and a slight stall every 500 to 4,000 cycles, so that entries,
+hand-overs and re-entries follow each other at frame boundaries. The exact
+cycle of each finding's case cannot be seen at the ports, so the tests count
+exits (at least 10) and, for the first, spill episodes of at most 8 cycles,
+and rely on the model and the bound assertions for order and ownership.
 
 Headroom at distance
 --------------------
@@ -432,8 +442,9 @@ Headroom at distance
    * - ``lossless_100km``, ``lossless_mix_100km`` (long)
      - 100 km of fiber with ``S2L_POOL_LIMIT`` cut to the headroom plus 1 MB.
        A local pause of every class for 900,000 cycles while the far end
-       sends 8,000 frames of 60 to 9,212 bytes at line rate, random pauses
-       from the far end, then random local pauses during the drain. No drop,
+       sends 8,000 frames of 60 to 9,212 bytes at line rate and the local
+       switch 4,000, random pauses of 1,000 to 65,535 quanta from the far
+       end, then random local pauses during the drain. No drop,
        order and exactly-once, use within ``P`` every cycle in both
        directions, and the headroom actually used is printed. The mix variant
        has classes 6 and 7 lossy (R14)

@@ -107,8 +107,8 @@
     check_idle();
   endtask
 
-  // Many entries and exits: random local pauses of random classes, random
-  // sizes at 70% load, 500 ns reads and 20% backpressure, order and
+  // Many entries and exits: random local pauses of classes 1 to 3, random
+  // sizes at 80% load, 500 ns reads and 20% backpressure, order and
   // exactly-once on every frame through the model
   task automatic test_handover_churn();
     int     frames = 6000;
@@ -118,13 +118,15 @@
     deep_setup();
     for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 300, 200);
     apb_sync();
-    u_span.load_percent = 70;
-    send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'hFF);
+    // Three classes share the load, so each sees steady traffic and leaves
+    // spill mode by hand-over rather than after a gap
+    u_span.load_percent = 80;
+    send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'h0E);
     send_frames(PORT_LOCAL, frames / 4, 60, 1500, 8'hFF);
     pause_times = '{1000, 2000, 5000, 20000, 20000};
     random_pauses_on = 1'b1;
     fork
-      random_pauses(PORT_LOCAL, 2000, 12000, 8'hFF);
+      random_pauses(PORT_LOCAL, 2000, 12000, 8'h0E);
     join_none
     while (u_span.pending() > 0 && now < watchdog_cycles - 400_000) wait_cycles(500);
     random_pauses_on = 1'b0;

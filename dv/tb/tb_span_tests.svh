@@ -16,6 +16,13 @@
     apb_sync();
   endtask
 
+  // Data frames not yet delivered, queued at a partner or inside the block
+  function automatic longint data_pending();
+    longint count = model.pending(DIR_L2S) + model.pending(DIR_S2L);
+    for (int p = 0; p <= NUM_PRIOS; p++) count += u_local.gen_q[p].size() + u_span.gen_q[p].size();
+    return count;
+  endfunction
+
   // State of the deep path when a test finds it stuck
   task automatic print_deep_state(string label);
     $display("%s: local pause %b, s2l xoff %b, spill mode %b, clock enable %b, pool B free %0d, s2l use %0d of class 1, total %0d, %0d reads outstanding, local TX %0d frames",
@@ -249,8 +256,8 @@
     // Long local pause of every class while the far end sends at line rate
     u_local.send_pfc(8'hFF, all_times(65535));
     send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'hFF);
-    send_frames(PORT_LOCAL, frames / 4, 60, MAX_FRAME_BYTES, 8'hFF);
-    pause_times = '{500, 1000, 2000, 5000, 20000};
+    send_frames(PORT_LOCAL, frames / 2, 60, MAX_FRAME_BYTES, 8'hFF);
+    pause_times = '{1000, 5000, 20000, 20000, 65535};
     random_pauses_on = 1'b1;
     fork
       random_pauses(PORT_SPAN, 5000, 30000, 8'hFF);
@@ -272,17 +279,19 @@
     fork
       random_pauses(PORT_LOCAL, 5000, 30000, 8'hFF);
     join_none
-    while (u_span.pending() + u_local.pending() > 0 && now < watchdog_cycles - 800_000) wait_cycles(1000);
+    while (data_pending() > 0 && now < watchdog_cycles - 800_000) wait_cycles(1000);
     random_pauses_on = 1'b0;
     wait_cycles(10);
     u_local.send_pfc(8'hFF, all_times(0));
     u_span.send_pfc(8'hFF, all_times(0));
+    // The far end's last PFC frames are still in the fiber
+    wait_cycles(u_span.delay_cycles + 2000);
     drain(800_000);
     print_hbm("lossless 100km");
     print_throughput("lossless 100km");
     $display("lossless 100km: highest use %0d cells and %0d bytes, headroom used %0d of %0d bytes",
              model.max_l2s_total, model.max_s2l_total, model.max_s2l_total - model.shared_pool(DIR_S2L), h);
-    $display("lossless 100km: longest XOFF received by the local switch %0d cycles, by the far extender %0d cycles (remote pauses up to 20,000 quanta, local pause 65,535 quanta refreshed for 900,000 cycles)",
+    $display("lossless 100km: longest XOFF received by the local switch %0d cycles, by the far extender %0d cycles (remote pauses up to 65,535 quanta, local pause 65,535 quanta refreshed for 900,000 cycles)",
              u_local.longest_xoff_now(), u_span.longest_xoff_now());
     if (model.max_s2l_total <= model.shared_pool(DIR_S2L))
       tb_error("the deep buffer never reached its headroom");

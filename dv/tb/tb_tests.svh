@@ -472,6 +472,10 @@
       tb_error("the held classes never went XOFF");
     $display("refresh hold: %0d PFC frames on local TX, %0d on span TX, lapses %0d and %0d",
              model.tx_pfc[PORT_LOCAL], model.tx_pfc[PORT_SPAN], u_local.lapses, u_span.lapses);
+    // Jumbo fillers not yet sent are dropped: at 25 Gb/s the held classes keep
+    // the span-to-local direction XOFF, so most of them never left the far end
+    u_local.gen_q[3].delete();
+    u_span.gen_q[2].delete();
     u_span.send_pfc(8'h01, one_time(0, 0));
     u_local.send_pfc(8'h02, one_time(1, 0));
     drain(400_000);
