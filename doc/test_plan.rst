@@ -354,9 +354,11 @@ header is checked against the same table and against the block over APB.
      - C header
    * - ``counters_mixed``
      - Both ports carry runts, giants, errored frames, MAC control frames,
-       errored and good PFC frames and untagged frames (default classes 3 and
-       5), classes 6 and 7 lossy with both transmit ports slowed, and class 1
-       of span-to-local spilled. Every per-class counter is compared with the
+       errored PFC frames and untagged frames (default classes 3 and 5),
+       classes 6 and 7 lossy with both transmit ports slowed, and class 1 of
+       span-to-local spilled. Good PFC frames come only in the second round,
+       which runs at line rate, because the pause reaction bound assumes a MAC
+       that takes beats at its line rate. Every per-class counter is compared with the
        model, and spilled frames and bytes equal refilled ones. Then
        ``CNT_CLEAR``, a second round and a clear of one counter through its
        high word with no byte strobe
@@ -436,8 +438,9 @@ Headroom at distance
    * - ``alpha_shares``
      - Shared pool of 200,000 bytes, class 2 at alpha 1/4 fills alone, then
        class 5 at alpha 1. They must stop at S/5 and at half of what class 2
-       left, within one frame below and eight above, send no PFC change for
-       20,000 cycles while held, and send XON only below their XON levels
+       left, within one frame below and eight above, and send no PFC change for
+       20,000 cycles while held. The XON of class 2 must come within 400
+       cycles of a cycle in which its status use passed the XON test
      - Dynamic thresholds, R2
    * - ``lossless_100km``, ``lossless_mix_100km`` (long)
      - 100 km of fiber with ``S2L_POOL_LIMIT`` cut to the headroom plus 1 MB.

@@ -163,13 +163,15 @@
     end
   end
 
-  // Egress of local TX moves between line rate and a slight stall, so pool B
-  // use of the class hovers around its spill threshold
+  // Ingress runs at 90% and local TX moves between line rate and about two
+  // thirds of it, so pool B use of the class rises and falls around its spill
+  // threshold. The sink saves credit while stalled, so a stall of 40 to 60%
+  // of cycles costs only about a third of the rate.
   bit hover_on = 1'b0;
 
   task automatic hover_egress();
     while (hover_on) begin
-      u_local.u_sink.stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(5, 20);
+      u_local.u_sink.stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(40, 60);
       wait_cycles($urandom_range(500, 4000));
     end
     u_local.u_sink.stall_percent = 0;
@@ -197,6 +199,7 @@
       // One pause first, so the class starts with a ring to drain
       u_local.send_pfc(8'h04, one_time(2, 2000));
     end
+    u_span.load_percent = 90;
     for (int i = 0; i < frames; i++)
       u_span.queue_frame(new_frame(DIR_S2L, after_entry ? $urandom_range(60, 64) : $urandom_range(60, 130), 2));
     hover_on = 1'b1;

@@ -437,7 +437,9 @@
 
   // Mixed traffic with drops and errors on both ports, lossy classes and a
   // spilled class, then every counter; CNT_CLEAR and a one-counter clear, then again
-  task automatic mixed_round(int frames);
+  // Good PFC frames only in a round at line rate, because the pause reaction
+  // bound holds only while the MAC takes beats at its line rate
+  task automatic mixed_round(int frames, bit with_pfc);
     for (int port = 0; port < 2; port++) begin
       int dir = (port == PORT_LOCAL) ? DIR_L2S : DIR_S2L;
       logic [47:0] src = (port == PORT_LOCAL) ? 48'h02_00_00_00_00_0A : 48'h02_00_00_00_00_0B;
@@ -457,7 +459,10 @@
             f = pfc_ref[pfc_key(src, 8'h01, one_time(0, 100))].copy();
             f.err = 1'b1;
           end
-          5: f = pfc_ref[pfc_key(src, 8'(1 << prio), one_time(prio, 50))].copy();
+          5: begin
+            if (with_pfc) f = pfc_ref[pfc_key(src, 8'(1 << prio), one_time(prio, 50))].copy();
+            else f = new_frame(dir, random_length(60, 4000), prio);
+          end
           6, 7: f = new_frame(dir, random_length(60, 1500), -1);
           default: f = new_frame(dir, random_length(60, 4000), prio);
         endcase
@@ -492,7 +497,7 @@
     wait_cycles(300);
     u_span.u_sink.stall_percent = 75;
     u_local.u_sink.stall_percent = 75;
-    mixed_round(300);
+    mixed_round(300, 1'b0);
     send_frames(PORT_LOCAL, 900, 60, 1500, 8'hC0);
     send_frames(PORT_SPAN, 900, 60, 1500, 8'hC0);
     send_frames(PORT_SPAN, 200, 60, 3000, 8'h02);
@@ -523,7 +528,7 @@
       end
 
     // Round 2 on the same configuration, then a one-counter clear
-    mixed_round(150);
+    mixed_round(150, 1'b1);
     drain(200_000);
     check_class_counters(1'b1);
     begin

@@ -211,23 +211,35 @@
     check_idle();
   endtask
 
-  // At the XON of a class, its use and the total from the status must already
-  // pass the XON test, because use only falls between the decision and the frame
+  // An XON of a class must follow a cycle in which the status use and total
+  // passed the XON test. The frame is built when it is offered, after at most
+  // the 48-cycle PFC spacing and one frame on span TX, so the test must have
+  // held in the XON_WINDOW cycles before its first beat.
+  localparam int XON_WINDOW = 400;
+
   task automatic xon_level_probe(int cls, int code);
     longint start_count = model.xon_sent[PORT_SPAN][cls];
     longint s = model.shared_pool(DIR_S2L);
     longint delta = longint'(model.cfg.s2l.xon_delta);
-    while (model.xon_sent[PORT_SPAN][cls] == start_count) @(posedge clk);
-    begin
+    longint passes[$];  // cycles in which the XON test held, the last 2,000 cycles
+    longint offer;
+    bit     found = 1'b0;
+    while (model.xon_sent[PORT_SPAN][cls] == start_count) begin
       longint class_use = longint'(dut.status.s2l_use[cls]);
       longint total = longint'(dut.status.s2l_total);
       longint free_part = (s - total < 0) ? 0 : s - total;
       longint level = ((code >= 6) ? (free_part <<< (code - 6)) : (free_part >>> (6 - code))) - delta;
-      $display("alpha shares: XON of class %0d with %0d bytes, XON level %0d", cls, class_use, level);
-      if (class_use >= level || total >= s - delta)
-        tb_error($sformatf("XON of class %0d with %0d bytes and total %0d, XON levels %0d and %0d", cls, class_use,
-                           total, level, s - delta));
+      if (class_use < level && total < s - delta) passes.push_back(now);
+      while (passes.size() > 0 && now - passes[0] > 2000) void'(passes.pop_front());
+      @(posedge clk);
     end
+    offer = model.last_pfc_tx[PORT_SPAN];
+    foreach (passes[i]) if (passes[i] <= offer && offer - passes[i] <= XON_WINDOW) found = 1'b1;
+    $display("alpha shares: XON of class %0d offered at %0d, XON test held in %0d of the last 2,000 cycles",
+             cls, offer, passes.size());
+    if (!found)
+      tb_error($sformatf("XON of class %0d offered at %0d without its XON test holding in the %0d cycles before",
+                         cls, offer, XON_WINDOW));
   endtask
 
   // The lossless target at 100 km: line rate each way, all frame sizes, random

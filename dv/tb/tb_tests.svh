@@ -85,11 +85,16 @@
       random_pauses(PORT_LOCAL, 1000, 6000, 8'hFF);
       random_pauses(PORT_SPAN, 1000, 6000, 8'hFF);
     join_none
-    while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
+    // Over 100 km the random pauses keep the partners' queues busy, so only
+    // data frames are waited for, and the far end's last PFC frames are given
+    // time to cross the fiber
+    if (deep) while (data_pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
+    else while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
     random_pauses_on = 1'b0;
     wait_cycles(10);
     u_local.send_pfc(8'hFF, all_times(0));
     u_span.send_pfc(8'hFF, all_times(0));
+    if (deep) wait_cycles(u_span.delay_cycles + 2000);
     print_throughput("line rate");
     $display("line rate: PFC sent %0d on local TX and %0d on span TX, highest use %0d cells and %0d bytes",
              model.tx_pfc[PORT_LOCAL], model.tx_pfc[PORT_SPAN], model.max_l2s_total, model.max_s2l_total);
