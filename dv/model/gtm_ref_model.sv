@@ -80,6 +80,9 @@ class gtm_model;
   // An XON must find the class below its XON level, judged with the slack of
   // the XOFF prediction (review case R2)
   bit       check_xon_level = 1'b0;
+  // A MAC that stalls tready delays the first beat of our PFC frame behind the
+  // port's output buffer, so the refresh spacing seen at the port shrinks
+  real      refresh_slack_cycles = 0.0;
   longint   xon_level_checked = 0;
 
   function void clear();
@@ -430,7 +433,7 @@ class gtm_model;
     // cycle of tvalid) are compared, not the ends the sink's pacing moves.
     if (last_pfc_tx[port] >= 0 && xoff_now == sent_xoff[port] && named == xoff_now) begin
       real half = real'(pc.pause_time) / 2.0 * quantum_cycles(port_rate(port));
-      if (real'(f.sof_cycle - last_pfc_tx[port]) < half - 2.0 * quantum_cycles(port_rate(port)))
+      if (real'(f.sof_cycle - last_pfc_tx[port]) < half - 2.0 * quantum_cycles(port_rate(port)) - refresh_slack_cycles)
         tb_error($sformatf("port %0d: PFC refresh offered %0d cycles after the last, half pause time is %0.0f",
                            port, f.sof_cycle - last_pfc_tx[port], half));
     end

@@ -202,6 +202,9 @@
     u_span.load_percent = 90;
     for (int i = 0; i < frames; i++)
       u_span.queue_frame(new_frame(DIR_S2L, after_entry ? $urandom_range(60, 64) : $urandom_range(60, 130), 2));
+    // The pause reaction bound needs local TX at line rate, so the stalls
+    // start after the pause has run out
+    if (!after_entry) wait_cycles(6000);
     hover_on = 1'b1;
     fork
       hover_egress();

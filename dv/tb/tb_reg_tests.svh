@@ -490,6 +490,7 @@
     u_hbm.set_latency(200, 200);
     u_hbm.set_backpressure(20);
     model.check_xoff_prediction = 1'b0;
+    model.refresh_slack_cycles = 64.0;
 
     // Round 1: class 1 of span-to-local paused, so it spills, and both
     // transmit ports slowed so the lossy classes drop
