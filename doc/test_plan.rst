@@ -409,10 +409,10 @@ targets of 300 and 200 cells, and needs at least 16 exits with every entry
 matched by an exit at the end.
 
 ``handover_after_entry`` and ``handover_join_before_append`` are the top-level
-forms of ordering findings 5 and 6. Class 2 alone runs at line rate with
+forms of ordering findings 5 and 6. Class 2 alone runs at 90% load with
 frames of 60 to 64 bytes (60 to 130 after one short pause for the second),
 spill and refill targets of 200 and 160 cells, and local TX moving between
-line rate and a slight stall every 500 to 4,000 cycles, so that entries,
+line rate and half to three quarters of it every 500 to 4,000 cycles, so that entries,
 hand-overs and re-entries follow each other at frame boundaries. The exact
 cycle of each finding's case cannot be seen at the ports, so the tests count
 exits (at least 10) and, for the first, spill episodes of at most 8 cycles,

@@ -163,15 +163,15 @@
     end
   end
 
-  // Ingress runs at 90% and local TX moves between line rate and about two
-  // thirds of it, so pool B use of the class rises and falls around its spill
-  // threshold. The sink saves credit while stalled, so a stall of 40 to 60%
-  // of cycles costs only about a third of the rate.
+  // Ingress runs at 90% and local TX moves between line rate and half to
+  // three quarters of it, so pool B use of the class rises and falls around
+  // its spill threshold. A beat is twice the bytes a cycle of line rate, so
+  // tready must be low in 62 to 75% of cycles to cost that much.
   bit hover_on = 1'b0;
 
   task automatic hover_egress();
     while (hover_on) begin
-      u_local.u_sink.stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(40, 60);
+      u_local.u_sink.stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(62, 75);
       wait_cycles($urandom_range(500, 4000));
     end
     u_local.u_sink.stall_percent = 0;
