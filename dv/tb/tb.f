@@ -9,4 +9,5 @@ dv/bfm/gtm_hbm_slave.sv
 dv/model/gtm_ref_model.sv
 dv/tb/gtm_pool_probe.sv
 dv/tb/tb_top.sv
+dv/tb/tb_regs_header.c
 -f dv/formal/sva/sva.f

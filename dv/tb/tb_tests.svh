@@ -85,11 +85,16 @@
       random_pauses(PORT_LOCAL, 1000, 6000, 8'hFF);
       random_pauses(PORT_SPAN, 1000, 6000, 8'hFF);
     join_none
-    while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
+    // Over 100 km the random pauses keep the partners' queues busy, so only
+    // data frames are waited for, and the far end's last PFC frames are given
+    // time to cross the fiber
+    if (deep) while (data_pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
+    else while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
     random_pauses_on = 1'b0;
     wait_cycles(10);
     u_local.send_pfc(8'hFF, all_times(0));
     u_span.send_pfc(8'hFF, all_times(0));
+    if (deep) wait_cycles(u_span.delay_cycles + 2000);
     print_throughput("line rate");
     $display("line rate: PFC sent %0d on local TX and %0d on span TX, highest use %0d cells and %0d bytes",
              model.tx_pfc[PORT_LOCAL], model.tx_pfc[PORT_SPAN], model.max_l2s_total, model.max_s2l_total);
@@ -472,6 +477,10 @@
       tb_error("the held classes never went XOFF");
     $display("refresh hold: %0d PFC frames on local TX, %0d on span TX, lapses %0d and %0d",
              model.tx_pfc[PORT_LOCAL], model.tx_pfc[PORT_SPAN], u_local.lapses, u_span.lapses);
+    // Jumbo fillers not yet sent are dropped: at 25 Gb/s the held classes keep
+    // the span-to-local direction XOFF, so most of them never left the far end
+    u_local.gen_q[3].delete();
+    u_span.gen_q[2].delete();
     u_span.send_pfc(8'h01, one_time(0, 0));
     u_local.send_pfc(8'h02, one_time(1, 0));
     drain(400_000);
