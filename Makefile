@@ -50,6 +50,39 @@ synth:
 	  sta -no_init -no_splash -exit $(abspath syn/timing.tcl)
 	python3 syn/synth_report.py $(SYN_WORK)
 
+# GATE-LEVEL SIMULATION (outside CI)
+# The netlist of make synth in Icarus from unknown state, with the platform's
+# cell models and our own macro models.
+GATE_NETLIST ?= $(SYN_RESULT)/1_2_yosys.v
+GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: gate
+gate:
+	mkdir -p $(BUILD)/gate
+	iverilog -g2012 -gno-specify -s tb_gate -o $(BUILD)/gate/tb_gate.vvp dv/gate/tb_gate.sv \
+	  dv/unit/ram/asap7_macros.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+	vvp -n $(BUILD)/gate/tb_gate.vvp | tee $(BUILD)/gate/tb_gate.log
+	grep -q "^PASS gate" $(BUILD)/gate/tb_gate.log
+
+# LAYOUT (outside CI)
+# One unit at a time, from the same config and SDC as synthesis. PNR_PARAMS
+# gives reduced sizes for a unit too large to lay out whole.
+PNR_TOP    ?= gtm_pfc
+PNR_PARAMS ?=
+PNR_CORES  ?= 2
+PNR_WORK   ?= $(abspath $(BUILD))/pnr/$(PNR_TOP)
+PNR_FLOW   := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+              DESIGN_NAME=$(PNR_TOP) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && TMPDIR=/tmp $(PNR_FLOW) finish
+	cd $(PNR_WORK) && rm -f pnr_summary.txt && $(PNR_FLOW) run \
+	  RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=7_gtm_report
+	python3 syn/pnr_check.py $(PNR_WORK)
+
 # SIMULATION
 $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 	mkdir -p $(BUILD)/unit-$*

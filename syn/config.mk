@@ -36,4 +36,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+# The units have thousands of pins (four 512-bit streams in gtm_pfc), more
+# than one layer pair holds on a die sized for the cells alone.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export GDS_ALLOW_EMPTY  = fake.*

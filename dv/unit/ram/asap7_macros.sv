@@ -1,4 +1,4 @@
-// Simulation models of the ASAP7 SRAM macros and clock gate that the wrappers use.
+// Simulation models of the ASAP7 SRAM macros that the RAM wrappers use.
 
 // One file holds every model, so its name matches none of them.
 /* verilator lint_off DECLFILENAME */
@@ -338,25 +338,5 @@ module fakeregfile_32x46 (
     .wdata_in (wdata_in),
     .wmask_in (wmask_in)
   );
-
-endmodule
-
-// Integrated clock gate: the enable is latched while the clock is low.
-module ICGx1_ASAP7_75t_R (
-  input  logic CLK,
-  input  logic ENA,
-  input  logic SE,
-  output logic GCLK
-);
-
-  logic enable_latched;
-
-  always_latch begin
-    if (!CLK) begin
-      enable_latched = ENA | SE;
-    end
-  end
-
-  assign GCLK = CLK & enable_latched;
 
 endmodule

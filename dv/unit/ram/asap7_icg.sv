@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 integrated clock gate that the clock-gate wrapper uses.
+
+// The file is named for the platform, not the cell.
+/* verilator lint_off DECLFILENAME */
+
+// The enable is latched while the clock is low.
+module ICGx1_ASAP7_75t_R (
+  input  logic CLK,
+  input  logic ENA,
+  input  logic SE,
+  output logic GCLK
+);
+
+  logic enable_latched;
+
+  always_latch begin
+    if (!CLK) begin
+      enable_latched = ENA | SE;
+    end
+  end
+
+  assign GCLK = CLK & enable_latched;
+
+endmodule
