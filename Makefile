@@ -48,7 +48,7 @@ synth:
 	  GTM_SDC=$(abspath syn/constraint.sdc) GTM_REPORT_DIR=$(SYN_WORK) \
 	  GTM_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit $(abspath syn/timing.tcl)
-	python3 syn/synth_report.py $(SYN_WORK)
+	python3 syn/synth_report.py $(SYN_WORK) $(SYN_TOP)
 
 # GATE-LEVEL SIMULATION (outside CI)
 # The netlist of make synth in Icarus from unknown state, with the platform's

@@ -5,6 +5,9 @@ import os
 import re
 import sys
 
+FLOP_PREFIXES = ("DFF", "ASYNC_DFF", "SDF")
+LATCH_PREFIXES = ("DHL", "DLL")
+
 
 def fail(message):
     print(f"SYNTH REPORT FAILED: {message}")
@@ -20,47 +23,117 @@ def read(path):
         return ""
 
 
-def parse_stat(text):
-    cells = None
-    area = None
-    kinds = collections.Counter()
-    for line in text.split("\n"):
-        total = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
-        if total:
-            cells = int(total.group(1))
-            continue
-        kind = re.match(r"^\s*(\d+)\s+\S+\s+(\w+)$", line)
-        if kind and cells is not None:
-            kinds[kind.group(2)] += int(kind.group(1))
-        chip = re.match(r"^\s*Chip area for (?:top )?module '\\\S+': ([\d.]+)$", line)
-        if chip:
-            area = float(chip.group(1))
-    if cells is None or area is None or not kinds:
-        fail("synth_stat.txt has no cell count or area")
-    return cells, area, kinds
-
-
 def unit_of(name):
-    first = name.split(".")[0].split("/")[0]
-    if first.startswith(("u_", "g_")) and "." in name:
-        return first
+    """Unit of an instance path: its first part where that is an instance."""
+    first = re.split(r"[./]", name)[0]
     if "/" not in name and "." not in name:
         return "ports"
-    return "top level"
+    if first.startswith("u_"):
+        return first
+    return "top"
+
+
+def module_unit(module, top):
+    """Unit of a module that synthesis kept, named module$top.path."""
+    if module == top:
+        return "top"
+    _, _, path = module.partition(f"${top}.")
+    if not path:
+        return "top"
+    return unit_of(path + "/")
+
+
+class Stats:
+    def __init__(self):
+        self.cells = 0
+        self.area = 0.0
+        self.kinds = collections.Counter()
+
+    def flops(self):
+        return sum(v for k, v in self.kinds.items() if k.startswith(FLOP_PREFIXES))
+
+    def latches(self):
+        return sum(v for k, v in self.kinds.items() if k.startswith(LATCH_PREFIXES))
+
+    def gates(self):
+        return sum(v for k, v in self.kinds.items() if k.startswith("ICG"))
+
+    def macros(self):
+        return {k: v for k, v in self.kinds.items() if k.startswith("fake")}
+
+
+def parse_stat(text, top):
+    """Local figures of every module section, gathered by unit."""
+    units = collections.defaultdict(Stats)
+    total = Stats()
+    module = None
+    local = None
+    in_submodules = False
+    sections = 0
+    for line in text.split("\n"):
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            name = header.group(1)
+            module = None if name == "design hierarchy" else name
+            local = units[module_unit(module, top)] if module else None
+            in_submodules = False
+            sections += 1 if module else 0
+            continue
+        if local is None:
+            continue
+        count = re.match(r"^\s*(\d+)\s+(\S+)\s+cells$", line)
+        if count:
+            local.cells += int(count.group(1))
+            total.cells += int(count.group(1))
+            continue
+        if re.match(r"^\s*\d+\s+-\s+submodules$", line):
+            in_submodules = True
+            continue
+        kind = re.match(r"^\s*(\d+)\s+(\d[\d.E+-]*)\s+(\w+)$", line)
+        if kind and not in_submodules:
+            local.kinds[kind.group(3)] += int(kind.group(1))
+            total.kinds[kind.group(3)] += int(kind.group(1))
+            continue
+        chip = re.match(r"^\s*Chip area for (?:top )?module '\\(\S+)': ([\d.]+)$", line)
+        if chip:
+            local.area += float(chip.group(2))
+            total.area += float(chip.group(2))
+    if sections == 0 or total.cells == 0 or total.area == 0.0:
+        fail("synth_stat.txt has no module with a cell count and area")
+    listed = sum(total.kinds.values())
+    if listed != total.cells:
+        fail(f"synth_stat.txt lists {listed} cells by kind against {total.cells} in all")
+    return units, total
+
+
+def read_table(path, header, columns):
+    rows = read(path).split("\n")
+    if not rows or rows[0] != header:
+        fail(f"{os.path.basename(path)} has no header")
+    table = []
+    for row in rows[1:]:
+        if not row:
+            continue
+        fields = row.split("\t")
+        if len(fields) != len(columns):
+            fail(f"unparsed line in {os.path.basename(path)}: {row}")
+        try:
+            table.append(tuple(kind(value) for kind, value in zip(columns, fields)))
+        except ValueError:
+            fail(f"unparsed line in {os.path.basename(path)}: {row}")
+    if not table:
+        fail(f"{os.path.basename(path)} is empty")
+    return table
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: synth_report.py WORK_DIR")
-    work = sys.argv[1]
+    if len(sys.argv) != 3:
+        fail("usage: synth_report.py WORK_DIR TOP")
+    work, top = sys.argv[1], sys.argv[2]
     stats = glob.glob(os.path.join(work, "reports/asap7/*/base/synth_stat.txt"))
     if len(stats) != 1:
         fail(f"expected one synth_stat.txt under {work}, found {len(stats)}")
-    cells, area, kinds = parse_stat(read(stats[0]))
-    macros = {k: v for k, v in kinds.items() if k.startswith("fake")}
-    flops = sum(v for k, v in kinds.items() if k.startswith(("DFF", "ASYNC_DFF", "SDF")))
-    latches = sum(v for k, v in kinds.items() if k.startswith(("DHL", "DLL")))
-    gates = sum(v for k, v in kinds.items() if k.startswith("ICG"))
+    units, total = parse_stat(read(stats[0]), top)
 
     summary = {}
     for line in read(os.path.join(work, "timing_summary.txt")).split("\n"):
@@ -73,40 +146,32 @@ def main():
     wns = float(summary["wns_ps"])
     tns = float(summary["tns_ps"])
 
-    paths = []
-    rows = read(os.path.join(work, "timing_paths.txt")).split("\n")
-    if not rows or rows[0] != "slack_ps\tdepth\tstartpoint\tendpoint":
-        fail("timing_paths.txt has no header")
-    for row in rows[1:]:
-        if not row:
-            continue
-        fields = row.split("\t")
-        if len(fields) != 4:
-            fail(f"unparsed path line: {row}")
-        try:
-            paths.append((float(fields[0]), int(fields[1]), fields[2], fields[3]))
-        except ValueError:
-            fail(f"unparsed path line: {row}")
-    if not paths:
-        fail("no timed paths")
+    paths = read_table(os.path.join(work, "timing_paths.txt"),
+                       "slack_ps\tdepth\tstartpoint\tendpoint", (float, int, str, str))
+    timing = read_table(os.path.join(work, "timing_units.txt"),
+                        "unit\tendpoints\tfailing\tworst_ps\tdepth\tstartpoint\tendpoint",
+                        (str, int, int, float, int, str, str))
+    timing = {row[0]: row for row in timing}
 
     lines = []
-    lines.append(f"cells {cells} (flops {flops}, latches {latches}, clock gates {gates})")
-    lines.append(f"area_um2 {area:.1f}")
+    macros = total.macros()
+    lines.append(f"cells {total.cells} (flops {total.flops()}, latches {total.latches()}, "
+                 f"clock gates {total.gates()})")
+    lines.append(f"area_um2 {total.area:.1f}")
     lines.append(f"macros {sum(macros.values())} " +
                  " ".join(f"{k}:{v}" for k, v in sorted(macros.items())))
     lines.append(f"setup at {summary['corner']}: wns_ps {wns:.1f} tns_ps {tns:.1f}")
 
-    by_unit = collections.defaultdict(list)
-    for path in paths:
-        by_unit[unit_of(path[3])].append(path)
     lines.append("")
-    lines.append("unit\tendpoints\tfailing\tworst_ps\tdepth\tstartpoint -> endpoint")
-    for unit, group in sorted(by_unit.items(), key=lambda item: min(p[0] for p in item[1])):
-        worst = min(group)
-        failing = sum(1 for p in group if p[0] < 0)
-        lines.append(f"{unit}\t{len(group)}\t{failing}\t{worst[0]:.1f}\t{worst[1]}\t"
-                     f"{worst[2]} -> {worst[3]}")
+    lines.append("unit\tcells\tflops\tmacros\tarea_um2\tendpoints\tfailing\tworst_ps\tdepth"
+                 "\tstartpoint -> endpoint")
+    for unit in sorted(set(units) | set(timing)):
+        stat = units.get(unit, Stats())
+        row = timing.get(unit)
+        timed = (f"{row[1]}\t{row[2]}\t{row[3]:.1f}\t{row[4]}\t{row[5]} -> {row[6]}" if row
+                 else "0\t0\t-\t-\t-")
+        lines.append(f"{unit}\t{stat.cells}\t{stat.flops()}\t{sum(stat.macros().values())}"
+                     f"\t{stat.area:.1f}\t{timed}")
     lines.append("")
     lines.append("worst paths")
     for slack, depth, start, end in sorted(paths)[:15]:

@@ -15,19 +15,8 @@ if { [llength $reset_ports] > 0 } {
 
 set report_dir $::env(GTM_REPORT_DIR)
 
-# SUMMARY
-set summary [open $report_dir/timing_summary.txt w]
-puts $summary "corner WC"
-puts $summary "clock_period_ps 2500"
-puts $summary "wns_ps [sta::format_time [sta::worst_slack_cmd max] 1]"
-puts $summary "tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 1]"
-close $summary
-
-# WORST PATHS, ONE PER ENDPOINT
 # Depth counts the cell outputs after the startpoint.
-set table [open $report_dir/timing_paths.txt w]
-puts $table "slack_ps\tdepth\tstartpoint\tendpoint"
-foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack] {
+proc path_depth { path } {
   set depth 0
   set first 1
   foreach point [get_property $path points] {
@@ -37,9 +26,70 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
     }
     set first 0
   }
-  puts $table [format "%s\t%d\t%s\t%s" [get_property $path slack] $depth \
+  return $depth
+}
+
+# SUMMARY
+set summary [open $report_dir/timing_summary.txt w]
+puts $summary "corner WC"
+puts $summary "clock_period_ps 2500"
+puts $summary "wns_ps [sta::format_time [sta::worst_slack_cmd max] 1]"
+puts $summary "tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 1]"
+close $summary
+
+# WORST PATHS, ONE PER ENDPOINT
+set table [open $report_dir/timing_paths.txt w]
+puts $table "slack_ps\tdepth\tstartpoint\tendpoint"
+foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack] {
+  puts $table [format "%s\t%d\t%s\t%s" [get_property $path slack] [path_depth $path] \
     [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]]
+}
+close $table
+
+# WORST SLACK PER UNIT
+# Every endpoint is visited, because the unit of a flattened or kept module is
+# the first part of its instance name.
+proc unit_of { name } {
+  set first [lindex [split $name "/."] 0]
+  if { ![string match "*/*" $name] } {
+    return "ports"
+  } elseif { [string match "u_*" $first] } {
+    return $first
+  }
+  return "top"
+}
+
+set worst [dict create]
+set count [dict create]
+set failing [dict create]
+foreach pin [sta::endpoints] {
+  set slack [sta::endpoint_slack $pin core_clock max]
+  if { $slack == "INF" || $slack > 1e20 } {
+    continue
+  }
+  set unit [unit_of [get_full_name $pin]]
+  dict incr count $unit
+  if { $slack < 0 } {
+    dict incr failing $unit
+  }
+  if { ![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0] } {
+    dict set worst $unit [list $slack $pin]
+  }
+}
+
+set table [open $report_dir/timing_units.txt w]
+puts $table "unit\tendpoints\tfailing\tworst_ps\tdepth\tstartpoint\tendpoint"
+dict for {unit entry} $worst {
+  lassign $entry slack pin
+  set path [lindex [find_timing_paths -path_delay max -to $pin] 0]
+  set fails 0
+  if { [dict exists $failing $unit] } {
+    set fails [dict get $failing $unit]
+  }
+  puts $table [format "%s\t%d\t%d\t%.1f\t%d\t%s\t%s" $unit [dict get $count $unit] $fails \
+    [get_property $path slack] [path_depth $path] [get_full_name [get_property $path startpoint]] \
+    [get_full_name $pin]]
 }
 close $table
 

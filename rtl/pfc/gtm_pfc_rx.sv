@@ -238,7 +238,7 @@ module gtm_pfc_rx
 
     pfc_valid_nxt = in_valid_r && in_last_r && (kind == KIND_PFC) && !in_user_r && !runt;
 
-    rx_frame_nxt = '{valid: 1'b0, cls: beat_class, bytes: length};
+    rx_frame_nxt = in_valid_r ? gtm_frame_evt_t'{valid: 1'b0, cls: beat_class, bytes: length} : '0;
     rx_err_nxt   = rx_frame_nxt;
     runt_nxt     = rx_frame_nxt;
     giant_nxt    = rx_frame_nxt;
@@ -291,7 +291,9 @@ module gtm_pfc_rx
   end
 
   assign o_valid       = out_valid_r;
-  assign o_beat        = out_beat_r;
+  // Event payloads and beat headers read zero while idle, so registers not
+  // written since reset never reach the admission counters as unknowns.
+  assign o_beat        = out_valid_r ? out_beat_r : gtm_beat_t'{data: out_beat_r.data, default: '0};
   assign o_pfc_valid   = pfc_valid_r;
   assign o_pfc_enable  = pfc_enable_out_r;
   assign o_pfc_nonzero = pfc_nonzero_r;

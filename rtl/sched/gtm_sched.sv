@@ -1,7 +1,9 @@
 // Egress scheduler for one transmit port.
 module gtm_sched
   import gtm_pkg::*;
-(
+#(
+  parameter int FIFO_DEPTH = 16  // smaller only in reduced layouts
+) (
   input  logic                              i_clk,
   input  logic                              i_rst_n,
   // The port configuration also holds the PFC fields used by gtm_pfc
@@ -31,7 +33,6 @@ module gtm_sched
   output gtm_beat_t                         o_tx_beat
 );
 
-  localparam int FIFO_DEPTH = 16;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int START_BEATS = 4;
   localparam int INFLIGHT_MAX = 7;  // committed frames whose last beat has not returned
@@ -168,7 +169,11 @@ module gtm_sched
     end else begin
       inflight_r     <= inflight_nxt;
       arrive_bytes_r <= arrive_bytes_nxt;
-      charge_r       <= '{valid: i_rd_valid && i_rd_beat.eof, cls: i_rd_beat.cls, bytes: frame_bytes};
+      // The charge reads zero between frames, so admission never sees unknowns
+      charge_r       <= '0;
+      if (i_rd_valid && i_rd_beat.eof) begin
+        charge_r <= '{valid: 1'b1, cls: i_rd_beat.cls, bytes: frame_bytes};
+      end
     end
   end
 
