@@ -1,0 +1,82 @@
+Implementation
+==============
+
+We take the block through the stock OpenROAD flow for ASAP7 from one
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). Synthesis uses the slang front end and no ABC
+restructuring of adders, and the whole ``gtm_top`` is synthesized with
+``SYNTH_HIERARCHICAL=1`` so that each unit is mapped on its own and reported
+with its own area.
+
+Memories
+--------
+
+Arrays over 4,096 bits go through the RAM wrappers (``gtm_ram_sp`` and
+``gtm_rf_1r1w``), which tile the platform's SRAM macros in synthesis and use
+their own behavioural model in simulation. The configuration accepts flop
+arrays up to 8,384 bits, because the pool write queues (8 x 543) and the
+scheduler transmit FIFOs (16 x 524) are read in the cycle they are addressed
+and cannot be single-cycle macros.
+
+The free-cell bitmaps of the pools stay in flops. Each bank takes one
+allocation and up to two releases a cycle at arbitrary bits, and a 1R1W
+register file would need a read-modify-write per release.
+
+Constraints
+-----------
+
+The core clock is 2,500 ps. Every port except the clock has separate minimum
+and maximum delays:
+
+========================  =======
+Delay                     ps
+========================  =======
+input, maximum            500
+input, minimum            50
+output, maximum           500
+output, minimum           50
+========================  =======
+
+Port delays are counted from the clock at a flop of the block itself, which
+stands for the neighbouring block's flop on the same clock tree. Before the
+clock tree is built this is the ideal clock. After it, the tree insertion delay
+appears on both sides of every port path, as it does between two units of the
+top level. Counted from the clock port instead, each input would lose the whole
+insertion delay to hold, which no amount of hold buffering at thousands of
+ports repairs.
+
+Synthesis timing (``make synth``) leaves the reset out, because the reset net
+is not buffered before placement. Layout times it like any other input.
+
+Layout
+------
+
+``make pnr PNR_TOP=<unit> PNR_PARAMS="<name value ...>"`` lays out one unit to
+the routed and filled design and then runs ``syn/pnr_report.tcl`` on the final
+database with the extracted parasitics. ``syn/pnr_check.py`` fails on a missing
+report, an unparsed line, an unrouted net, a DRC violation left by the router or
+found on the final layout, or negative setup or hold slack at WC or BC.
+
+The whole block is far over the 40,000 cells that lay out in reasonable time
+and memory, so we lay it out unit by unit. Units still too large alone are laid
+out at reduced sizes:
+
+==============  ===============================  =========================
+Unit            Parameters                       Reduction
+==============  ===============================  =========================
+``gtm_pfc``     none                             whole
+``gtm_adm``     ``DEEP 1``                       whole (span-to-local side)
+``gtm_sched``   ``FIFO_DEPTH 8``                 transmit FIFO of 8 beats
+``gtm_cell``    ``NUM_CELLS 1024``               pool of 1,024 cells
+==============  ===============================  =========================
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs ``dv/gate/tb_gate.sv`` in Icarus on the netlist of
+``make synth`` (``GATE_NETLIST`` picks another), with the platform's RVT cell
+models and our own models of the SRAM macros. Every flop and macro word starts
+unknown. The testbench checks that every control output is known from the
+second reset cycle on, reads the ID register, and sends four frames each way
+(64 to 1,500 bytes, on four classes) that must leave the other port intact and
+in order.
