@@ -58,17 +58,12 @@ report, an unparsed line, an unrouted net, a DRC violation left by the router or
 found on the final layout, or negative setup or hold slack at WC or BC.
 
 The whole block is far over the 40,000 cells that lay out in reasonable time
-and memory, so we lay it out unit by unit. Units still too large alone are laid
-out at reduced sizes:
-
-==============  ===============================  =========================
-Unit            Parameters                       Reduction
-==============  ===============================  =========================
-``gtm_pfc``     none                             whole
-``gtm_adm``     ``DEEP 1``                       whole (span-to-local side)
-``gtm_sched``   ``FIFO_DEPTH 8``                 transmit FIFO of 8 beats
-``gtm_cell``    ``NUM_CELLS 1024``               pool of 1,024 cells
-==============  ===============================  =========================
+and memory, so we lay it out unit by unit. ``gtm_pfc`` and ``gtm_adm`` (with
+``DEEP 1``, the span-to-local side) are small enough to lay out whole.
+``gtm_sched`` (about 51,000 cells, most of them its transmit FIFO) and
+``gtm_cell`` (about 130,000 cells and 66 macros, both from ``make synth``) need
+reduced sizes, through
+``FIFO_DEPTH`` and ``NUM_CELLS``. The README lists the layouts that were run.
 
 Gate-level simulation
 ---------------------
