@@ -37,13 +37,12 @@ output, maximum           500
 output, minimum           50
 ========================  =======
 
-Port delays are counted from the clock at a flop of the block itself, which
-stands for the neighbouring block's flop on the same clock tree. Before the
-clock tree is built this is the ideal clock. After it, the tree insertion delay
-appears on both sides of every port path, as it does between two units of the
-top level. Counted from the clock port instead, each input would lose the whole
-insertion delay to hold, which no amount of hold buffering at thousands of
-ports repairs.
+Port delays are counted from the clock port. After the clock tree is built,
+the tree insertion delay (about 300 ps at WC) lies inside the block only, so
+every input path loses it to hold and every output path adds it to setup.
+Counting the delays from the clock pin of one of the block's own flops would
+model a neighbour on the same tree, but that changes the port budget and is not
+applied.
 
 Synthesis timing (``make synth``) leaves the reset out, because the reset net
 is not buffered before placement. Layout times it like any other input.
