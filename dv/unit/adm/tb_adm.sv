@@ -54,6 +54,7 @@ module tb_adm;
       "latency":    ENV.t_latency(); \
       "reset":      ENV.t_reset(); \
       "random":     ENV.t_random(frames); \
+      "room_edge":  ENV.t_room_edge(); \
       default: begin \
         $display("TEST FAILED: unknown test %s", test_name); \
         $finish; \

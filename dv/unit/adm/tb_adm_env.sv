@@ -774,5 +774,6 @@ module tb_adm_env
   endtask
 
   `include "tb_adm_tests.svh"
+  `include "tb_adm_tests_edges.svh"
 
 endmodule
