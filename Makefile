@@ -103,3 +103,38 @@ test-top-long: $(BUILD)/top/Vtb
 .PHONY: mutants
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# COVERAGE
+# Line, branch and cover-point coverage of rtl/ over the unit benches and the
+# top tests, merged and checked against dv/coverage/exclusions.
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := $(SIM_FLAGS) --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+.PHONY: coverage
+$(COV_BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*) dv/coverage/coverage.vlt
+	mkdir -p $(COV_BUILD)/unit-$*
+	$(VERILATOR) $(COV_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
+	  --Mdir $(COV_BUILD)/unit-$*/obj -o ../Vtb
+
+$(COV_BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
+                    $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
+	mkdir -p $(COV_BUILD)/top
+	$(VERILATOR) $(COV_FLAGS) -f dv/tb/tb.f --top-module tb_top \
+	  --Mdir $(COV_BUILD)/top/obj -o ../Vtb
+
+# The suites run in parallel, the top first because it is the longest. A
+# failing test fails the target after the figures are printed.
+COV_SUITES := top $(addprefix unit-,$(UNITS))
+
+coverage: $(addprefix $(COV_BUILD)/,$(addsuffix /Vtb,$(COV_SUITES)))
+	rm -rf $(COV_BUILD)/data $(addsuffix /logs/summary,$(addprefix $(COV_BUILD)/,$(COV_SUITES)))
+	-$(MAKE) -j$(JOBS) $(addprefix cov-run-,$(COV_SUITES))
+	python3 scripts/coverage.py $(COV_BUILD)/data dv/coverage/exclusions doc/test_plan.rst
+	@cat $(addsuffix /logs/summary,$(addprefix $(COV_BUILD)/,$(COV_SUITES))) 2>/dev/null | \
+	  awk -v suites=$(words $(COV_SUITES)) '{f += $$2; n++} END {if (n != suites) {print "missing suite results"; f++} \
+	  if (f) print "coverage: " f " tests failed in the coverage build"; exit (f > 0)}'
+
+.PHONY: $(addprefix cov-run-,$(COV_SUITES))
+$(addprefix cov-run-,$(COV_SUITES)): cov-run-%:
+	COV_DIR=$(COV_BUILD)/data/$* scripts/run_tests.sh $(COV_BUILD)/$*/Vtb \
+	  $(if $(filter top,$*),dv/tests/top_tests.txt,dv/unit/$(*:unit-%=%)/tests.txt) $(COV_BUILD)/$*/logs

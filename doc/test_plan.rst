@@ -294,6 +294,101 @@ Tests in make test-top
        bursts' 248 record bytes
      - Line rate through HBM with small frames, burst fill
 
+Coverage
+--------
+
+``make coverage`` builds every unit bench and the top-level testbench again
+with Verilator's line and user coverage, runs the same test lists, merges the
+data of every run with ``verilator_coverage`` and counts ``rtl/`` only
+(``scripts/coverage.py``). A line is a source line inside a block that
+Verilator instruments. A branch is an arm of an ``if`` (an implicit ``else``
+included), a ``case`` item or a side of a conditional operator. Lines and
+branches must each reach 90%, or the target fails. Every line taken out is
+listed with its reason in ``dv/coverage/exclusions``, and the target prints the
+list. The missed lines and branches are written to ``missed.txt`` beside the
+data. A test that fails in the coverage build also fails the target.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/tb/tb_covers.sv``,
+which is bound into ``gtm_top`` and sees its ports, status, configuration and
+event nets. ``make coverage`` reads their counts from the merged data and
+prints each as hit or missed. A missed point does not fail the target, but a
+point of this table that is absent from the data does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_span_pause_refill``
+     - A span pause rises while an HBM read is outstanding
+   * - ``cp_local_pause_refill``
+     - A local pause rises on a spilling class while an HBM read is
+       outstanding
+   * - ``cp_spill_exit_inflight``
+     - A spill bit falls while an HBM read or write is outstanding
+   * - ``cp_seg_last_block``
+     - A write burst to block 255 of a segment (the ring moves to the next
+       segment after it)
+   * - ``cp_rd_slverr``
+     - A read beat with an error response
+   * - ``cp_wr_slverr``
+     - A write response with an error
+   * - ``cp_reads_max``
+     - 64 reads outstanding
+   * - ``cp_ar_stall``
+     - ``ARVALID`` held against a low ``ARREADY``
+   * - ``cp_w_stall``
+     - ``WVALID`` held against a low ``WREADY``
+   * - ``cp_all_spill``
+     - Every class in spill mode at once
+   * - ``cp_pool_b_short``
+     - Fewer than 300 pool B cells free while a class spills
+   * - ``cp_seg_drop``
+     - A frame dropped for want of a segment
+   * - ``cp_hbm_err_frame``
+     - A frame delivered with the HBM error flag
+   * - ``cp_hbm_lost``
+     - A run of records lost to a bad block
+   * - ``cp_rate_drop_pause``
+     - The local rate changes while a local pause runs
+   * - ``cp_local_pause_all``
+     - Every class paused on local TX
+   * - ``cp_span_pause_all``
+     - Every class paused on span TX
+   * - ``cp_pfc_rx_local``
+     - A PFC frame accepted on local RX
+   * - ``cp_pfc_rx_span``
+     - A PFC frame accepted on span RX
+   * - ``cp_pfc_tx_local``
+     - A PFC frame sent on local TX
+   * - ``cp_pfc_tx_span``
+     - A PFC frame sent on span TX
+   * - ``cp_l2s_xoff``
+     - An XOFF of the local-to-span direction
+   * - ``cp_s2l_xoff``
+     - An XOFF of the span-to-local direction
+   * - ``cp_l2s_lossy_drop``
+     - A lossy tail drop toward the span
+   * - ``cp_s2l_lossy_drop``
+     - A lossy tail drop toward the local port
+   * - ``cp_runt``
+     - A runt received
+   * - ``cp_giant``
+     - A giant received
+   * - ``cp_mac_ctrl``
+     - A MAC control frame other than a good PFC frame received
+   * - ``cp_rx_err``
+     - A data frame received with its error flag
+   * - ``cp_reset_mid_frame``
+     - Reset asserted inside a received frame
+   * - ``cp_first_cycle_rx``
+     - A beat on both receive ports in the first cycle after reset
+   * - ``cp_apb_slverr``
+     - An APB transfer ended with ``PSLVERR``
+
 Long runs
 ---------
 
@@ -320,4 +415,3 @@ Not covered yet
   the PFC counters).
 - DRR weights and strict priority are exercised but their shares are not
   measured.
-- Functional cover points are not collected yet.

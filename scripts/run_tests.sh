@@ -22,8 +22,11 @@ while read -r name args; do
   if [ -f "$known_file" ]; then
     reason="$(grep -E "^${suite}:${name}[[:space:]]" "$known_file" | cut -d' ' -f2- || true)"
   fi
+  # A coverage build writes one data file per test into COV_DIR
+  cov=""
+  [ -n "${COV_DIR:-}" ] && mkdir -p "$COV_DIR" && cov="+verilator+coverage+file+$COV_DIR/$name.dat"
   # shellcheck disable=SC2086
-  if timeout 1200 "$sim" +verilator+rand+reset+2 +TEST="$name" $args >"$log" 2>&1 \
+  if timeout 1200 "$sim" +verilator+rand+reset+2 +TEST="$name" $args $cov >"$log" 2>&1 \
       && grep -q '^TEST PASSED' "$log" \
       && ! grep -qE '^(TEST FAILED|%Error)|Assertion failed' "$log"; then
     passed=$((passed + 1))

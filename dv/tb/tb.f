@@ -9,3 +9,4 @@ dv/bfm/gtm_hbm_slave.sv
 dv/model/gtm_ref_model.sv
 dv/tb/tb_top.sv
 -f dv/formal/sva/sva.f
+dv/tb/tb_covers.sv
