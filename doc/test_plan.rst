@@ -292,6 +292,14 @@ Tests in make test-top
        Local TX at 97 Gb/s or more, every class spilled, and the record bytes
        of the spilled frames (80 bytes each) fill at least 95% of the write
        bursts' 248 record bytes
+   * - ``reg_walk``
+     - Reset value of every configuration and status register, two values
+       written and read back over each field, the reset value restored,
+       refused writes (``REFILL_CELLS`` 151, alpha code 10, ``SEG_COUNT`` 0
+       and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
+       ``IRQ_STATUS`` with no cause, a counter cleared by a write to its high
+       word and every counter by ``CNT_CLEAR``
+     - Register map, counter clear
      - Line rate through HBM with small frames, burst fill
 
 Coverage
