@@ -21,6 +21,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants_waived.txt")
+MAX_WAIVED = 2
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
 UNITS = ["pfc", "adm", "cell", "spill", "sched", "regs"]
 
@@ -153,6 +155,8 @@ def test_line(suite, test):
 
 
 def run_one(row, work):
+    if row["test"] == "waived":
+        return "waived"
     tree = os.path.join(work, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     # The copy is of the committed tree, so files being edited take no part
@@ -191,8 +195,25 @@ def run_one(row, work):
     return "survived" if passed else "killed"
 
 
+def read_waivers():
+    """Rows whose test is 'waived', each with its reason as a line 'ID reason'."""
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, _, reason = line.strip().partition(" ")
+                    waivers[key] = reason.strip()
+    return waivers
+
+
 def run(args):
-    rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
+    table = read_table()
+    waivers = read_waivers()
+    waived = [row["id"] for row in table if row["test"] == "waived"]
+    if len(waived) > MAX_WAIVED or any(not waivers.get(key) for key in waived):
+        raise SystemExit(f"at most {MAX_WAIVED} rows may be waived, each with a reason in {WAIVERS}")
+    rows = [row for row in table if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
@@ -202,13 +223,15 @@ def run(args):
     failed = 0
     gone = 0
     for row, outcome in zip(rows, outcomes):
-        print(f"{row['id']} {row['unit']:5} {outcome:11} {row['test']}")
+        note = waivers[row["id"]] if outcome == "waived" else row["test"]
+        print(f"{row['id']} {row['unit']:5} {outcome:11} {note}")
         killed += outcome == "killed"
         gone += outcome == "line gone"
-        failed += outcome not in ("killed", "line gone")
+        failed += outcome not in ("killed", "line gone", "waived")
     if gone:
         print(f"{gone} rows whose line is gone leave the table")
-    print(f"mutants: {killed} caught, {failed} not caught")
+    waived_here = sum(outcome == "waived" for outcome in outcomes)
+    print(f"mutants: {killed} caught, {failed} not caught, {waived_here} waived")
     return 0 if failed == 0 else 1
 
 
