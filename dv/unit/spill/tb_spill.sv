@@ -1385,6 +1385,7 @@ module tb_spill;
 
   // TESTS
   `include "tb_spill_tests.svh"
+  `include "tb_spill_tests_faults.svh"
 
   initial begin
     int seed;

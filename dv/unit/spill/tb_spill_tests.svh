@@ -683,6 +683,7 @@
       "rd_slverr_garbage":  test_rd_slverr_garbage();
       "wr_err_stale":       test_wr_err_stale();
       "wr_err_list_full":   test_wr_err_list_full();
+      "wr_err_rewrite":     test_wr_err_rewrite();
       "skip_at_ring_end":   test_skip_at_ring_end();
       "rd_slverr_newest":   test_rd_slverr_newest();
       "reset_mid":          test_reset_mid();
