@@ -423,3 +423,6 @@ Not covered yet
   the PFC counters).
 - DRR weights and strict priority are exercised but their shares are not
   measured.
+- No top-level test reaches 64 outstanding HBM reads (``cp_reads_max``) or
+  drops a frame for want of a segment (``cp_seg_drop``). The spill bench
+  drops frames in ``seg_exhaust``.
