@@ -316,6 +316,14 @@ Tests in make test-top
        Local TX at 97 Gb/s or more, every class spilled, and the record bytes
        of the spilled frames (80 bytes each) fill at least 95% of the write
        bursts' 248 record bytes
+   * - ``reg_walk``
+     - Reset value of every configuration and status register, two values
+       written and read back over each field, the reset value restored,
+       refused writes (``REFILL_CELLS`` 151, alpha code 10, ``SEG_COUNT`` 0
+       and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
+       ``IRQ_STATUS`` with no cause, a counter cleared by a write to its high
+       word and every counter by ``CNT_CLEAR``
+     - Register map, counter clear
      - Line rate through HBM with small frames, burst fill
    * - ``deep_s2_guarantee``
      - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 6.
@@ -326,6 +334,101 @@ Tests in make test-top
        cycles while classes 0 to 6 stay paused, no frame of theirs leaves,
        and pool B falls to 304 free cells or fewer
      - S2, per-class refill guarantee
+
+Coverage
+--------
+
+``make coverage`` builds every unit bench and the top-level testbench again
+with Verilator's line and user coverage, runs the same test lists, merges the
+data of every run with ``verilator_coverage`` and counts ``rtl/`` only
+(``scripts/coverage.py``). A line is a source line inside a block that
+Verilator instruments. A branch is an arm of an ``if`` (an implicit ``else``
+included), a ``case`` item or a side of a conditional operator. Lines and
+branches must each reach 90%, or the target fails. Every line taken out is
+listed with its reason in ``dv/coverage/exclusions``, and the target prints the
+list. The missed lines and branches are written to ``missed.txt`` beside the
+data. A test that fails in the coverage build also fails the target.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/tb/tb_covers.sv``,
+which is bound into ``gtm_top`` and sees its ports, status, configuration and
+event nets. ``make coverage`` reads their counts from the merged data and
+prints each as hit or missed. A missed point does not fail the target, but a
+point of this table that is absent from the data does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_span_pause_refill``
+     - A span pause rises while an HBM read is outstanding
+   * - ``cp_local_pause_refill``
+     - A local pause rises on a spilling class while an HBM read is
+       outstanding
+   * - ``cp_spill_exit_inflight``
+     - A spill bit falls while an HBM read or write is outstanding
+   * - ``cp_seg_last_block``
+     - A write burst to block 255 of a segment (the ring moves to the next
+       segment after it)
+   * - ``cp_rd_slverr``
+     - A read beat with an error response
+   * - ``cp_wr_slverr``
+     - A write response with an error
+   * - ``cp_reads_max``
+     - 64 reads outstanding
+   * - ``cp_ar_stall``
+     - ``ARVALID`` held against a low ``ARREADY``
+   * - ``cp_w_stall``
+     - ``WVALID`` held against a low ``WREADY``
+   * - ``cp_all_spill``
+     - Every class in spill mode at once
+   * - ``cp_pool_b_short``
+     - Fewer than 300 pool B cells free while a class spills
+   * - ``cp_seg_drop``
+     - A frame dropped for want of a segment
+   * - ``cp_hbm_err_frame``
+     - A frame delivered with the HBM error flag
+   * - ``cp_hbm_lost``
+     - A run of records lost to a bad block
+   * - ``cp_rate_drop_pause``
+     - The local rate changes while a local pause runs
+   * - ``cp_local_pause_all``
+     - Every class paused on local TX
+   * - ``cp_span_pause_all``
+     - Every class paused on span TX
+   * - ``cp_pfc_rx_local``
+     - A PFC frame accepted on local RX
+   * - ``cp_pfc_rx_span``
+     - A PFC frame accepted on span RX
+   * - ``cp_pfc_tx_local``
+     - A PFC frame sent on local TX
+   * - ``cp_pfc_tx_span``
+     - A PFC frame sent on span TX
+   * - ``cp_l2s_xoff``
+     - An XOFF of the local-to-span direction
+   * - ``cp_s2l_xoff``
+     - An XOFF of the span-to-local direction
+   * - ``cp_l2s_lossy_drop``
+     - A lossy tail drop toward the span
+   * - ``cp_s2l_lossy_drop``
+     - A lossy tail drop toward the local port
+   * - ``cp_runt``
+     - A runt received
+   * - ``cp_giant``
+     - A giant received
+   * - ``cp_mac_ctrl``
+     - A MAC control frame other than a good PFC frame received
+   * - ``cp_rx_err``
+     - A data frame received with its error flag
+   * - ``cp_reset_mid_frame``
+     - Reset asserted inside a received frame
+   * - ``cp_first_cycle_rx``
+     - A beat on both receive ports in the first cycle after reset
+   * - ``cp_apb_slverr``
+     - An APB transfer ended with ``PSLVERR``
 
 Long runs
 ---------
@@ -584,3 +687,6 @@ Headroom at distance
 Every test prints the longest continuous XOFF that each partner received.
 The R11 refresh cases at 10 ms are the ``r11_refresh_*`` runs of the long
 list.
+- No top-level test reaches 64 outstanding HBM reads (``cp_reads_max``) or
+  drops a frame for want of a segment (``cp_seg_drop``). The spill bench
+  drops frames in ``seg_exhaust``.

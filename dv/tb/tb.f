@@ -11,3 +11,4 @@ dv/tb/gtm_pool_probe.sv
 dv/tb/tb_top.sv
 dv/tb/tb_regs_header.c
 -f dv/formal/sva/sva.f
+dv/tb/tb_covers.sv

@@ -279,6 +279,7 @@ module tb_top;
   `include "tb_deep_tests.svh"
   `include "tb_pool_tests.svh"
   `include "tb_reg_tests.svh"
+  `include "tb_reg_walk.svh"
   `include "tb_span_tests.svh"
   `include "tb_handover_tests.svh"
 
