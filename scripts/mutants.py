@@ -131,7 +131,8 @@ def draw(args):
     for item in args.test:
         key, value = item.split("=", 1)
         tests[key] = value
-    next_id = len(rows) + 1
+    # Ids are never reused, so a row that left the table keeps its number
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key in picked:
         unit, kind, path, number, text = keys[key]
         operator, new = mutate(text)
