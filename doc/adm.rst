@@ -128,7 +128,9 @@ beats it has sent that the value cannot yet show. The pool has room when::
    i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS (144)
 
 where ``N`` is the number of cycles from ``t-3`` to ``t`` with ``o_pool_valid``
-high. Room in the staging is ``i_spill_room`` in cycle ``t-1``.
+high, where a cycle whose beat is the SOF of a hand-over (``adm_s2l``) counts
+twice. A hand-over costs pool B one cell at its join, which pool B reserves
+from the cycle that SOF beat reaches it, so its lag is that of a beat. Room in the staging is ``i_spill_room`` in cycle ``t-1``.
 
 Path (``adm_s2l`` only). The frame goes to the spill staging if the class's
 spill bit is set and this SOF does not hand the class over, or if the bit
@@ -198,7 +200,9 @@ is cleared and the epoch toggled when all of these hold:
 - ``i_spill_caught[c]`` in cycle ``t-1`` is set;
 - ``i_pool_epoch[c]`` in cycle ``t-1`` equals the epoch of ``c``, so the
   previous hand-over of the class has joined;
-- the set rule above does not fire for this SOF.
+- the set rule above does not fire for this SOF;
+- the pool room test passes with one cell more
+  (``i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS + 1``), for the join cell.
 
 The frame goes to pool B with the new epoch, and so do the later frames of
 the class until the bit is set again. ``o_spill_mode`` and ``o_spill_epoch``

@@ -74,11 +74,14 @@ Pool occupancy
   and, in the cycle after a dequeue of ``c`` is accepted, describe the class's
   following frame.
   ``o_class_cells[c]``: cells held by the class in its list, in its side run
-  and in a frame being written, excluding the two pre-allocated empty tails. ``o_free_cells``:
-  free cells. ``o_avail_cells`` (signed): free cells less the ingress
-  reservation (``MAX_FRAME_CELLS`` less the cells already written, while a
-  writer-0 frame is open) less ``i_ext_resv``. It is registered and reflects
-  every event at least ``AVAIL_LAT`` cycles old.
+  and in a frame being written, excluding the two pre-allocated empty tails.
+  ``o_main_cells[c]`` (pool B only): the same without the side run and
+  without an open side frame. ``o_free_cells``: free cells.
+  ``o_avail_cells`` (signed): free cells less the ingress reservation
+  (``MAX_FRAME_CELLS`` less the cells already written, while a writer-0 frame
+  is open) less ``i_ext_resv`` less one cell for every class whose side run
+  has started and has not joined. It is registered and reflects every event at
+  least ``AVAIL_LAT`` cycles old.
 
 Pool reader
   The scheduler hands a class on ``o_deq_valid``/``o_deq_class`` only when
@@ -140,7 +143,8 @@ Hand-over signals
 Spill unit and pool B reservations
   ``o_pb_resv`` is the spill unit's reservation for outstanding refill reads,
   counted in cells, less the cells already written from them. Pool B subtracts
-  it in ``o_avail_cells``.
+  it in ``o_avail_cells``. ``o_main_cells`` of pool B reaches the spill unit
+  as ``i_pb_main_cells``.
 
 PFC and the schedulers
   ``o_local_pause`` and ``o_span_pause`` are in class terms: a class is paused
@@ -175,8 +179,9 @@ PFC transmit
 Admission
   The steering stage decides each frame at SOF straight from the input, and
   every beat leaves two cycles later or is discarded. The pool-room test
-  subtracts the beats sent in the last ``AVAIL_LAT`` + 2 cycles, because the
-  pool's count lags. The spill bits, the epochs and the outstanding ring charge
+  subtracts the beats sent and the hand-overs made in the last
+  ``AVAIL_LAT`` + 2 cycles, because the pool's count lags and each hand-over
+  will take one cell at its join. The spill bits, the epochs and the outstanding ring charge
   sit in the steering stage, so both exit tests and a SOF of the same class
   share one cycle. ``i_spill_caught`` and ``i_pool_epoch`` are registered at
   the input, so the hand-over test uses them one cycle late.
@@ -208,36 +213,52 @@ Cell pools
 
 Side runs and the join (pool B)
   Each class keeps a second pre-allocated empty cell, its side tail, reset to
-  a constant cell like its main tail. A writer-0 frame whose ``epoch`` differs
-  from the class's list epoch starts at the side tail, and the side tail moves
-  at its EOF as the main tail does. Its EOF enters the append FIFO marked as
-  a side frame. When it leaves the FIFO it is counted in the class's side run
-  (a frame count, the first cell of the run, and the length and successor of
-  its first good frame) and the reader is not told. An errored side frame is
-  released and leaves the side tail where it was.
+  a constant cell like its main tail, and the run head, which is the side tail
+  as it was at reset or at the last join. A writer-0 frame whose ``epoch``
+  differs from the class's list epoch starts at the side tail, and the side
+  tail moves at its EOF beat as the main tail does. Its EOF enters the append
+  FIFO marked as a side frame. When it leaves the FIFO it is counted in the
+  class's side run (a frame count, and the length and successor of its first
+  good frame) and the reader is not told. An errored side frame is released
+  and leaves the side tail where it was. The side run holds a frame while the
+  side tail differs from the run head or a side frame is open. This test sees
+  a frame that has ended and is still in the append FIFO, which the run's
+  counts do not yet show.
 
-  The join of class ``c`` is taken in the first cycle after ``i_join[c]``
-  in which writer 0 writes no beat. Writer 1 is refused the write port in that
-  cycle. If the side run holds a frame, finished or open, the join:
+  The join of class ``c`` is taken in a cycle after ``i_join[c]`` in which
+  writer 0 writes no beat, one class a cycle (see the deep path notes for the
+  order and the bound). Writer 1 is refused the write port in that cycle. If
+  the side run holds a frame, the join:
 
   - writes the link word of the main tail cell ``T`` alone (no data), with the
-    first cell of the side run as its next cell, ``eof`` clear and the new
-    ``hop`` bit set;
-  - writes the frame table entry of ``T`` with the length and successor of the
-    side run's first frame, or, while that frame is still open, marks its EOF
-    to write its entry at ``T``;
+    run head as its next cell, ``eof`` clear and the new ``hop`` bit set;
   - makes the side tail the main tail, and takes the cell allocated in that
-    cycle as the new side tail;
-  - adds ``T`` to the class's cells;
+    cycle as the new side tail and run head;
+  - adds ``T`` to the class's cells and sets the class's hop mark to ``T``;
   - pushes a join entry into the append FIFO, behind every EOF written so far.
 
-  In every case the list epoch toggles. An empty side run needs nothing else.
-  When the join entry leaves the FIFO, the side run's frames are appended in
-  one step (the frame count and the reader's table count grow by the run's
-  length, and its first frame fills a free head or next slot as an ordinary
-  append would). Side frames that left the FIFO before the join entry are in
-  the run. A frame whose EOF entered after it was written on the merged tail
-  and is appended normally.
+  In every case the list epoch toggles. An empty side run needs nothing else,
+  and the cell stays allocated only when a hop cell was written. When the join
+  entry leaves the FIFO, every side EOF that entered before it is in the run,
+  and the run's frames are appended in one step (the frame count and the
+  reader's table count grow by the run's length). A frame whose EOF entered
+  after the join entry was written on the merged tail and is appended
+  normally.
+
+  The hop cell's frame table entry carries the length and successor of the
+  first good frame after ``T``, so the reader and ``o_head_bytes`` see that
+  frame at ``T``. The entry is written at the append of that frame, which is
+  either the run's first good frame when the join entry leaves the FIFO, or,
+  when the run has no good frame, the next good append of the class. Until
+  then the hop mark stays on the class and ``T`` is not visible. An errored
+  frame that was open at the join therefore leaves the mark for the next good
+  frame of the class, which is written at the merged tail.
+
+  Each join takes one free cell that no admission test saw. Pool B reserves
+  that cell in ``o_avail_cells`` from the first SOF beat of a side run until
+  its join, and admission counts that SOF beat twice among the beats in
+  flight until the reservation shows, so the cell is always free when the join
+  is taken.
 
   The reader reads a hop cell like any other and releases it. Because its
   ``eof`` is clear, the next address is its link as inside a frame, so the
@@ -249,6 +270,9 @@ Side runs and the join (pool B)
   read. Side-run cells count in ``o_class_cells``, so a class that fills its
   share during a hand-over spills again by the normal entry rule, and
   writer-0 side frames take the ingress reservation like any writer-0 frame.
+  Refill limits, the per-class guarantee and drain-through use
+  ``o_main_cells`` instead, because the side run cannot drain before the
+  join and the join waits for refill.
 
 Schedulers
   The choice of class is registered every cycle and rechecked against the
@@ -270,8 +294,11 @@ Spill unit
   pointer back. Each descriptor keeps its frame's epoch. The packer handles
   each staged frame whole: drain-through, drop for want of a segment, or pack.
   It records each class's epoch boundary (block number and lane of the first
-  record of a newer epoch), and the refill engine stops at it while the
-  class's hand-over has not joined. Per-class counts of staged frames by epoch
+  record whose epoch differs from the unit's own epoch of the class) and the
+  record-start map of the block holding it, and the refill engine stops at it
+  while the class's hand-over has not joined. Each pool B test subtracts the
+  unit's own reservations of the last ``AVAIL_LAT`` + 2 cycles from
+  ``i_pb_avail``. Per-class counts of staged frames by epoch
   and the caught-up bits give the join request in one cycle. Records are placed in 8-lane
   groups at the class's lane offset and written row by row into a 32 x 512
   block store. The write engine reads a block back, puts the block header in
@@ -282,8 +309,10 @@ Spill unit
   robin. The tracker has 64 tags, per-class tag lists linked through the tags
   and a landing buffer of four single-port banks. The unpacker keeps per-class
   parse state and a partial cell, and delimits records in a bad block with the
-  start maps. Only the clock-gate enable, ``o_ret`` and ``o_evt`` run on the
-  ungated clock, and the enable is forced high in reset.
+  start maps. Only the clock-gate enable, ``o_ret``, ``o_pb_join`` and
+  ``o_evt`` run on the ungated clock, and the enable is forced high in reset.
+  ``o_pb_join`` must be on the ungated clock because the enable can fall in
+  the cycle after the request, which would leave the request high.
 
 Registers
   APB accesses take one wait state. Counters are 64-bit entries in register

@@ -3,7 +3,8 @@ Design review record
 
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it step by step. A second review of the
-plan added cases S1 to S6. Each row gives the failing case, its severity, the
+plan added cases S1 to S6, and the review of the spill exit by hand-over
+added H1 to H10. Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
 bench's ``tests.txt``.
@@ -75,9 +76,13 @@ bench's ``tests.txt``.
    * - R9
      - A spilling class under steady traffic never leaves spill mode
      - medium
-     - The rule stays: new frames follow the ring until it drains. S4 adds a
-       way out at steady load
-     - Spill bench ``drain_steady``, ``drain_steady_60``, ``drain_steady_1500``, which still fail (known issues)
+     - Superseded by the hand-over. Once the ring is caught up, admission
+       sends the class's next frame and every later one to pool B, pool B
+       keeps them in a side run until the older frames are written, and the
+       run joins the class list in one step
+     - Spill bench hand-over cases ``handover_join``, ``handover_join_input``;
+       top ``deep_load60`` and the exit measurement of each frame size
+       (not yet run, see the known issues)
    * - R10
      - A whole-block flush could overwrite unread data of the previous lap
      - medium
@@ -149,3 +154,85 @@ bench's ``tests.txt``.
      - Each block header repeats the previous block's record-start map, and
        the newest block's map is kept on chip
      - Spill bench ``rd_slverr_garbage``, ``rd_slverr_newest``, ``skip_at_ring_end``
+   * - H1
+     - Side-run cells counted against the refill limit. A class whose ring
+       caught up near its limit filled it with its side run, refill of its
+       older frames stopped, and the join waited on them for good
+     - high
+     - Pool B exports the class list's cells alone (``o_main_cells``), and
+       the refill limit, the guarantee and drain-through use it. The entry
+       rule still counts the side run (reviewer's fix)
+     - Top ``handover_side_run_refill`` (no test yet)
+   * - H2
+     - A bad block holding the epoch boundary waited for the next block's
+       start map, which cannot be read before the join
+     - high
+     - The packer keeps the start map of the boundary block until the join,
+       the boundary counts as a known record start, and a bad block waits
+       only for a block that can be read before the join (reviewer's fix)
+     - Spill bench ``handover_bad_boundary`` (no test yet)
+   * - H3
+     - An errored side frame open at the join left the hop cell with no frame
+       table entry, so the reader took a stale length
+     - high
+     - The hop cell's entry is written at the append of the first good frame
+       after it, from the side run or from the next good append of the class
+       (reviewer's first fix, merged with H4)
+     - Top ``handover_errored_open_side`` (no test yet)
+   * - H4
+     - A side frame that had ended but was still in the append FIFO at the
+       join made the run look empty, so the frame was never linked
+     - high
+     - The run head is kept per class, the run holds a frame while the side
+       tail differs from it or a side frame is open, and the hop cell's entry
+       is written at an append (reviewer's fix)
+     - Top ``handover_side_in_fifo`` (no test yet)
+   * - H5
+     - A refill read and a drain-through a cycle apart both passed the same
+       lagging ``i_pb_avail`` and took cells of the ingress reservation
+     - high
+     - Every pool B test of the spill unit subtracts the unit's own
+       reservations of the last ``AVAIL_LAT`` + 2 cycles (reviewer's first
+       fix)
+     - Spill bench ``handover_avail_lag`` (no test yet)
+   * - H6
+     - The boundary was set at a change of epoch from the previous record, so
+       an epoch that left no record went unmarked and a newer frame passed the
+       writer-1 gate before the join
+     - high
+     - The boundary is the first record whose epoch differs from the unit's
+       own epoch of the class (reviewer's first fix)
+     - Model ``pipe_spec`` and witness ``pipe_boundary_prev``; top
+       ``handover_epoch_no_record`` (no test yet)
+   * - H7
+     - The design notes put ``o_pb_join`` on the gated clock, where it could
+       stay high and join the class again and again
+     - low
+     - The request is on the ungated clock in every document, and an
+       assertion checks it is a one-cycle pulse (reviewer's fix)
+     - Assertion ``a_join_pulse`` in the spill unit
+   * - H8
+     - Joins of two classes could fall in one cycle, and nothing bounded the
+       wait for a writer-0 idle cycle
+     - low
+     - One join a cycle in round-robin order. The interface specification
+       limits a receive port to two beats in any three cycles, so a join is
+       taken within 24 cycles of its request. Round robin is used in place of
+       a fixed priority so that a class that hands over again quickly cannot
+       hold back the others
+     - Top ``handover_two_joins`` and the join bound assertion (no test yet)
+   * - H9
+     - A class at its boundary stayed eligible and issued reads of zero lanes
+     - low
+     - A class is eligible only while its read position is below its
+       committed pointer and, before the join, below its boundary
+       (reviewer's fix)
+     - Spill bench ``handover_zero_lane`` (no test yet)
+   * - H10
+     - The join's new side tail was a cell that no reservation covered
+     - low
+     - Pool B reserves one cell per class from the first side-run SOF to the
+       join, and admission counts a hand-over SOF beat twice in its room test
+       and needs one more cell for it. This closes the lag that counting
+       pending joins alone would leave
+     - Cell bench ``join_no_free`` (no test yet)

@@ -89,7 +89,10 @@ Receive ports
 
 ``o_lrx_tready`` and ``o_srx_tready`` are low while ``i_rst_n`` is low and high
 otherwise. The block sustains line rate on both receive ports, so the MACs never
-need receive backpressure. Every received frame is one of:
+need receive backpressure. Each receive port carries at most two beats in any
+three consecutive cycles, which a MAC delivering at its line rate meets
+(a full beat is 2.05 cycles of line time at 100 Gb/s). The bound on the spill
+exit rests on this rule for the span port. Every received frame is one of:
 
 .. list-table::
    :header-rows: 1

@@ -92,6 +92,16 @@ unpack the ring's head frame, offer a writer-1 beat, take a join and append
 the head of the append FIFO. Writer 0 never waits. The ring is a queue of
 frames, because ring order inside the unit is the message model's job.
 
+A record carries no epoch, so the packer marks the epoch boundary in the
+ring and the unit gives each ring frame an epoch from it: the epoch of the
+records past the boundary, or its own epoch of the class before it. The
+unpacker's writer-1 gate and the join request use that derived epoch, and the
+boundary is retired once the pool's epoch equals that of the records past it.
+The run starts with the last packed record of either epoch, because the rule
+of the first specification compared with the previous record, and the state
+in which that record is of the other epoch is reached only after a full
+hand-over.
+
 We also tried a test that keeps writer 1 off a class while writer 0 holds
 its main tail. The model reaches the same 399,090 states with and without it
 and passes both ways, because staging holds a frame until its EOF. The design
@@ -109,6 +119,7 @@ covers is never reached:
   on ``i_in``, so only ``pipe_spec`` has it;
 - an errored side-run frame;
 - re-entry before the join, as after a pause during the hand-over;
+- an epoch boundary recorded in the ring;
 - the idle clear.
 
 Results
@@ -265,6 +276,22 @@ Findings
      frame is still appended after the earlier one. Witness
      ``pipe_lock_to_append``. Directed test ``handover_join_before_append``.
 
+7. The epoch boundary must be measured against the unit's own epoch.
+
+   - Case: the ring's last record is of epoch 0 and the class is in epoch 1
+     after a complete hand-over. A frame enters spill mode in epoch 1 and
+     drains through. The next frame hands the class over (epoch 0) and goes
+     to the side run, and the frame after it enters spill mode again in epoch
+     0 and is packed while the drained frame is still on writer 1.
+   - Expected: the packed frame waits for the join, behind the side run.
+   - Seen with the boundary at the first record whose epoch differs from the
+     previous record's: no boundary is recorded, the packed frame is taken
+     for a frame of the unit's own epoch, and writer 1 writes it to the class
+     list ahead of the side run.
+   - Fix, in the deep path notes: the boundary is the first record whose
+     epoch differs from the unit's own epoch of the class. Witness
+     ``pipe_boundary_prev``. Directed test ``handover_epoch_no_record``.
+
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -286,8 +313,15 @@ What the models leave out
 - Widening the bad range by a second failed write. The message model allows
   one write error, so ``msg_fixed_range`` sends that one to the range.
 - The hand-over in the message model, which still leaves spill mode by the
-  charge test. The epoch boundary in the ring, where refill reads stop until
-  the join, is therefore not model-checked.
+  charge test. The epoch boundary is checked only in the pipeline model, at
+  frame granularity, so the start map kept for the boundary block, a bad block
+  at the boundary and reads that stop inside a block are not model-checked.
 - In the pipeline model, the order of frames inside the spill unit, the cells
-  of pool B (the hop cell and the reader) and the write port's arbitration
-  beyond writer 0 first, the join second and writer 1 last.
+  of pool B (the hop cell, its frame table entry and the reader) and the write
+  port's arbitration beyond writer 0 first, the join second and writer 1 last.
+  The side run is appended at the join entry, which is the fix of the design
+  review's case of a side frame still in the append FIFO, but the case of an
+  errored side frame open at the join has no frame table to break here.
+- Refill limits and pool B room, so the counting of the side run in the
+  refill limit and the reservation of the join cell are not model-checked,
+  and neither is the join of several classes.

@@ -188,26 +188,37 @@ block again and parses it only from where the previous read stopped.
 Refill
 ~~~~~~
 
-A round robin over the classes with committed data that has not been read
-issues one read at a time, at most one every four cycles. A read covers the
-lanes of one block from the class's read position to the committed pointer,
-the class's epoch boundary while its hand-over has not joined, or the block's
-end. A class is eligible only while all of these hold:
+A round robin over the classes issues one read at a time, at most one every
+four cycles. A read covers the lanes of one block from the class's read
+position to the committed pointer, the class's epoch boundary while its
+hand-over has not joined, or the block's end. A class is eligible only while
+all of these hold:
 
+- its read position is below its committed pointer, and below its epoch
+  boundary while the hand-over has not joined, so no read covers zero lanes;
 - a tag is free (at most 64 reads are outstanding);
 - ``cells + resv < max(REFILL_CELLS[c], 152)``, where ``cells`` is
-  ``i_pb_class_cells[c]`` and ``resv`` the class's own outstanding
+  ``i_pb_main_cells[c]`` and ``resv`` the class's own outstanding
   reservation;
 - the pool B rule: either the class is inside its guarantee
-  (``cells + resv + 8 ≤ 152``), or ``i_pb_avail ≥ 12``.
+  (``cells + resv + 8 ≤ 152``), or ``avail ≥ 12``.
+
+``cells`` counts the class list alone. The side run of a class that is handing
+over cannot be read before the join, and the join waits for the class's refill,
+so counting the side run here could stop refill for good. ``avail`` is
+``i_pb_avail`` less every reservation the unit made in the last
+``AVAIL_LAT`` + 2 cycles (8 cells for each read issued, ``ceil(len/64)`` for
+each drain-through frame started), because ``o_pb_resv`` reaches
+``i_pb_avail`` that late. The refill test and the drain-through test of one
+cycle see each other's reservation, so two tests never spend the same cells.
 
 Every read reserves ``BLOCK_CELLS`` = 8 cells, the most cells one block can
 complete. The reservation is released cell by cell as writer 1 takes the cells
 and the rest when the burst has been unpacked. ``o_pb_resv`` is, two cycles
 late, the sum over classes of the reservations of outstanding reads and of
 drain-through frames, plus the unused guarantee ``max(0, 152 − cells − resv)``
-of every class whose ring is not caught up. The four cells of margin in the
-pool B rule cover that delay and ``AVAIL_LAT``.
+of every class whose ring is not caught up, with ``cells`` the class list
+alone.
 
 Because reads reserve eight cells whatever they carry, one class can keep at
 most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. With the minimum of 152
@@ -283,7 +294,8 @@ Staged frames of the class
   - ``o_caught_up`` of its class is set;
   - its epoch equals ``i_pb_epoch`` of its class;
   - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
-    ``i_pb_avail ≥ ceil(len/64) + 4``.
+    ``avail ≥ ceil(len/64) + 4``, with ``cells`` and ``avail`` as in the
+    refill rule.
 
   It reserves its cells while it is written, and its charge is returned at its
   append like any refilled frame.
@@ -314,20 +326,32 @@ Re-entry during the hand-over
   the outstanding ring charge above zero, so the join cannot be conditioned on
   that charge. It is conditioned on the older epoch instead. A staged frame of
   the newer epoch fails the epoch test and is packed. The packer records the
-  ring position of the first record whose epoch differs from the class's
-  previous record (the epoch boundary). While ``i_pb_epoch`` differs from the
-  epoch of the records after the boundary, refill reads of the class stop at
-  the boundary, exactly as they stop at the committed pointer, so the unpacker
-  never holds a record of the newer epoch before the join. After the join the
-  next read starts at the boundary, and a block read up to it is read again
-  from there. A skip run also ends at the boundary, which is always a record
-  boundary.
+  ring position of the first record whose epoch differs from the unit's own
+  epoch of the class (the epoch boundary). The test is against the unit's
+  epoch, not the previous record's, because an epoch can pass without leaving
+  a record (every frame drained through). While ``i_pb_epoch`` differs from
+  the epoch of the records after the boundary, refill reads of the class stop
+  at the boundary, exactly as they stop at the committed pointer, so the
+  unpacker never holds a record of the newer epoch before the join. After the
+  join the next read starts at the boundary, and a block read up to it is read
+  again from there.
+
+  The boundary is always a record start. A skip run ends there, and the packer
+  keeps the record-start map of the block that holds the boundary until the
+  join, because the next block's header, which normally gives that map, cannot
+  be read before the join.
 
 Join in pool B
-  Pool B takes the join in the first cycle after the request with no writer-0
-  beat, and takes the write port from writer 1 in that cycle. It is described
-  under the cell pools in the design notes. The join never searches a RAM and
-  needs one link write and one frame table write.
+  Pool B takes at most one join a cycle, in a cycle with no writer-0 beat, and
+  takes the write port from writer 1 in that cycle. Pending joins are taken in
+  round-robin order from the class after the last one joined. The span
+  receive port carries at most two beats in any three cycles (see the
+  interface specification), and neither PFC receive nor admission adds a beat,
+  so writer 0 is idle at least once in every three cycles. A join is therefore
+  taken at most 24 cycles (three for each of the eight classes) after its
+  request. It is described under the cell pools in the design notes. The join
+  never searches a RAM and needs one link write. The frame table entry it
+  implies is written later, at an append.
 
 Power after the hand-over
   The clock-gate enable stays high while the spill unit's epoch of any class
@@ -379,10 +403,11 @@ Errors
 Record starts of a bad block
   The record starts of block ``n`` are taken from the previous map in the
   header of block ``n + 1`` when that burst has landed with a good header, or
-  from the packer while it is still filling block ``n`` or ``n + 1``. A bad
-  block whose starts are not yet known waits, and the unpacker serves other
-  classes, while the class's next burst is still landing or block ``n + 1`` is
-  sure to be read. With the starts known, a header in the bad block whose
+  from the packer while it is still filling block ``n`` or ``n + 1`` or while
+  block ``n`` holds the class's epoch boundary. A bad block whose starts are
+  not yet known waits, and the unpacker serves other classes, while the
+  class's next burst is still landing or block ``n + 1`` is sure to be read
+  before the join. With the starts known, a header in the bad block whose
   check passes and whose length ends exactly at the next known start is used,
   so the frame keeps its length. Any other record starting in the bad block is
   delimited by the starts alone. It runs to the next known start (the first
@@ -393,8 +418,9 @@ Record starts of a bad block
   the records whose headers lie in the first of them.
 
 Skipping
-  A skip ends at the next known record start, or at the end of a read that
-  stopped at the committed pointer, which is always a record boundary. No error
+  A skip ends at the next known record start, which includes the epoch
+  boundary, or at the end of a read that stopped at the committed pointer,
+  which is always a record boundary. No error
   stops the ring.
 
 Failed writes
@@ -478,6 +504,8 @@ Latencies and counts
      - at the first SOF of the class 2 or more cycles later
    * - ``o_pb_join`` after the last older frame's EOF beat on writer 1
      - 1 cycle
+   * - Join taken after ``o_pb_join``
+     - at most 24 cycles
 
 Room
   ``o_room`` means room for one maximum frame plus 4 beats, the most that can

@@ -14,7 +14,7 @@ SPEC_RUNS    := pipe_spec
 FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
                 pipe_open_at_eof pipe_no_eof_guard pipe_join_stored_only pipe_no_epoch_gate \
-                pipe_exit_before_join pipe_lock_to_append \
+                pipe_exit_before_join pipe_lock_to_append pipe_boundary_prev \
                 msg_exit_ignores_open msg_writer1_ignores_lock msg_no_failed_list
 
 .PHONY: all spec fixed witness pipe_four_frames $(SPEC_RUNS) $(FIXED_RUNS) $(WITNESS_RUNS)
@@ -66,6 +66,8 @@ pipe_exit_before_join:
 	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" $(FOUR_FRAMES) 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
 pipe_lock_to_append:
 	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
+pipe_boundary_prev:
+	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  BOUNDARY: 1;/  BOUNDARY: 0;/'
 msg_exit_ignores_open:
 	$(RUN) $(MSG) $@ $(BUILD) "stays in spill mode" $(FIXED) 's/spill\[c\] & sent\[c\] = ret\[c\] & !ring_open\[c\]/spill[c] \& sent[c] = ret[c]/'
 msg_writer1_ignores_lock:

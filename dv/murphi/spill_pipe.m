@@ -12,6 +12,7 @@ const
   GATE_EPOCH: 1;      -- 1: writer 1 takes a frame only of the pool's main epoch, 0: any frame
   EXIT_JOINED: 1;     -- 1: a hand-over starts only once the previous one has joined
   LOCK_APPEND: 0;     -- a tail is held from SOF to 0: the EOF beat, 1: the append
+  BOUNDARY: 1;        -- epoch boundary at the first record whose epoch differs from 1: the unit's epoch, 0: the previous record's
 
 type
   fid_t: 1..NF;
@@ -84,7 +85,11 @@ var
   steof: array [0..NF-1] of boolean;
   stn: fcnt_t;
   ring: array [0..NF-1] of fid_t;
+  rpast: array [0..NF-1] of boolean;       -- ring record lies past the epoch boundary
   ringn: fcnt_t;
+  bnd: boolean;                            -- an epoch boundary is recorded
+  bnd_ep: ep_t;                            -- epoch of the records past it
+  lastrec: ep_t;                           -- epoch of the last record packed (BOUNDARY = 0)
   w1ep: ep_t;                              -- epoch the unit hands to writer 1
   caught_r: boolean;
   ret_v: boolean;
@@ -115,6 +120,13 @@ begin
   return true;
 end;
 
+-- the epoch the unit gives a ring record, from the boundary alone
+function ring_ep(i: 0..NF-1): ep_t;
+begin
+  if rpast[i] then return bnd_ep; endif;
+  return w1ep;
+end;
+
 function w1go_open(): boolean;
 begin
   return w1beats > 0;
@@ -128,7 +140,7 @@ begin
       if fep[stq[i]] = e then return true; endif;
     endif;
     if i < ringn then
-      if fep[ring[i]] = e then return true; endif;
+      if ring_ep(i) = e then return true; endif;
     endif;
   endfor;
   if !isundefined(w1fid) then
@@ -183,6 +195,10 @@ begin
   undefine steof[stn];
 end;
 
+-- The last record packed before the run may be of either epoch. Starting
+-- from epoch 0 with a last record of epoch 1 stands for the same state with
+-- both bits swapped, which the first hand-over reaches.
+ruleset lr: ep_t do
 startstate
 begin
   undefine fsize;
@@ -228,12 +244,17 @@ begin
   undefine steof;
   stn := 0;
   undefine ring;
+  undefine rpast;
   ringn := 0;
+  bnd := false;
+  undefine bnd_ep;
+  if BOUNDARY = 0 then lastrec := lr; else undefine lastrec; endif;
   w1ep := 0;
   caught_r := true;
   ret_v := false;
   undefine ret_n;
 end;
+endruleset;
 
 -- act: 0 nothing, 1 pack the staged head, 2 drain it through, 3 unpack the ring head
 ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: boolean;
@@ -321,7 +342,15 @@ ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: bo
 
     -- SPILL UNIT: PACKER, DRAIN-THROUGH AND UNPACKER
     if act = 1 then
-      ring[ringn] := stq[0];
+      f := stq[0];
+      if !bnd & ((BOUNDARY = 1 & fep[f] != w1ep) | (BOUNDARY = 0 & fep[f] != lastrec)) then
+        cover "epoch boundary recorded" true;
+        bnd := true;
+        bnd_ep := fep[f];
+      endif;
+      if BOUNDARY = 0 then lastrec := fep[f]; endif;
+      ring[ringn] := f;
+      rpast[ringn] := bnd;
       ringn := ringn + 1;
       pop_staging();
     elsif act = 2 then
@@ -333,16 +362,23 @@ ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: bo
         pop_staging();
       endif;
     elsif act = 3 then
+      -- refill stops at the boundary until the pool's epoch is that of the
+      -- records past it, and the writer-1 gate uses the epoch the unit
+      -- derives from the boundary, since a record carries none
       f := ring[0];
-      if (GATE_EPOCH = 0 | fep[f] = pbep_seen) then
+      if (GATE_EPOCH = 0 | ring_ep(0) = pbep_seen) then
         w1fid := f;
         w1beats := 0;
         w1ring := true;
         for i: 0..NF-2 do
-          if i + 1 < ringn then ring[i] := ring[i+1]; endif;
+          if i + 1 < ringn then
+            ring[i] := ring[i+1];
+            rpast[i] := rpast[i+1];
+          endif;
         endfor;
         ringn := ringn - 1;
         undefine ring[ringn];
+        undefine rpast[ringn];
       endif;
     endif;
 
@@ -554,6 +590,17 @@ ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: bo
     caught_r := ncaught;
     adm_pbep := mep;
     pbep_seen := mep;
+
+    -- BOUNDARY RETIRED ONCE THE POOL HAS JOINED
+    if bnd then
+      if pbep_seen = bnd_ep then
+        bnd := false;
+        undefine bnd_ep;
+        for i: 0..NF-1 do
+          if i < ringn then rpast[i] := false; endif;
+        endfor;
+      endif;
+    endif;
   end;
 endruleset;
 
