@@ -281,7 +281,9 @@ Invariants checked by assertions
   or the idle clear. A frame of a class whose bit is set never goes to the
   pool, and an epoch toggles only with a hand-over.
 - A class's bit is set on ``o_spill_mode`` in the cycle before its frame's SOF
-  beat on ``o_spill_valid`` and in every cycle with a beat of the class there.
+  beat on ``o_spill_valid``, and in every cycle with a beat of the class there
+  or in the cycle before. A hand-over can clear the bit while the last beats
+  of the previous spilled frame are still on their way to the staging.
 
 ``U <= S + H`` (headroom not overrun) depends on the sender honouring XOFF, so
 the unit covers it but does not assert it. The top-level testbench checks it.

@@ -126,7 +126,8 @@ Results
 ~~~~~~~
 
 These are the results of ``make model`` on the development machine, with other
-jobs running.
+jobs running. Every witness run of the same ``make model`` found its
+counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -142,20 +143,20 @@ jobs running.
      - Progress violated (finding 2)
    * - ``msg_fixed`` (fixes 2 and 3, failed write kept in the list)
      - 1,717,135
-     - 153 s
+     - 52 s
      - Pass
    * - ``msg_fixed_range`` (the failed write widens the class's bad range)
      - 1,725,301
-     - 157 s
+     - 93 s
      - Pass
    * - ``msg_fixed_release`` (also frees a list entry at the end of its write)
      - 1,725,301
-     - 156 s
+     - 57 s
      - Pass
    * - ``pipe_spec`` (hand-over as written in the admission and deep path
-       notes, three frames)
-     - 57,876
-     - 98 s
+       notes, with the epoch boundary, three frames)
+     - 58,116
+     - 25 s
      - Pass
    * - ``pipe_four_frames`` (four frames, no idle cycle inside a frame; not
        in the default runs)
@@ -173,7 +174,8 @@ states. The witnesses are the
 drain-through rule of finding 1, the two halves of findings 2 and 3, the two
 idle-clear guards of finding 4, the join request of finding 5, the writer-1
 epoch gate, a hand-over that does not wait for the previous join, the lock
-held to the append of finding 6, an exit test that ignores an open frame, a
+held to the append of finding 6, the boundary against the previous record of
+finding 7 (``pipe_boundary_prev``), an exit test that ignores an open frame, a
 writer 1 that ignores the writer 0 lock, and an unpacker without the
 failed-write list (which reads stale data as a record).
 

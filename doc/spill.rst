@@ -209,8 +209,8 @@ so counting the side run here could stop refill for good. ``avail`` is
 ``i_pb_avail`` less every reservation the unit made in the last
 ``AVAIL_LAT`` + 2 cycles (8 cells for each read issued, ``ceil(len/64)`` for
 each drain-through frame started), because ``o_pb_resv`` reaches
-``i_pb_avail`` that late. The refill test and the drain-through test of one
-cycle see each other's reservation, so two tests never spend the same cells.
+``i_pb_avail`` that late. A refill read and a drain-through frame can start in
+one cycle, so the drain-through test keeps room for a read as well.
 
 Every read reserves ``BLOCK_CELLS`` = 8 cells, the most cells one block can
 complete. The reservation is released cell by cell as writer 1 takes the cells
@@ -294,8 +294,8 @@ Staged frames of the class
   - ``o_caught_up`` of its class is set;
   - its epoch equals ``i_pb_epoch`` of its class;
   - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
-    ``avail ≥ ceil(len/64) + 4``, with ``cells`` and ``avail`` as in the
-    refill rule.
+    ``avail ≥ ceil(len/64) + 12``, with ``cells`` and ``avail`` as in the
+    refill rule (8 of the 12 cells are for a read issued in the same cycle).
 
   It reserves its cells while it is written, and its charge is returned at its
   append like any refilled frame.
@@ -314,7 +314,11 @@ Join request
 Writer 1 gate
   The drain-through path and the unpacker start a frame on writer 1 only when
   its epoch equals ``i_pb_epoch`` of its class, so a frame of a newer epoch
-  reaches pool B only after the join. Writer 1 never finds its class's main
+  reaches pool B only after the join. For the unpacker the gate sits at read
+  issue: no read of a class is issued between its join request and the join,
+  and reads before the request stop at the boundary, so every burst the
+  unpacker takes is of the epoch of its class list, which is then the unit's
+  own epoch. Its beats carry that epoch. Writer 1 never finds its class's main
   tail held by writer 0 either. A writer-0 frame of the class on the main tail
   came through admission before any frame that can follow it on writer 1, and
   staging holds that frame until its EOF, so the writer-0 frame has ended in

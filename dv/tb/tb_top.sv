@@ -277,6 +277,7 @@ module tb_top;
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
   `include "tb_deep_tests.svh"
+  `include "tb_handover_cases.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -302,6 +303,7 @@ module tb_top;
     check_pfc_builder();
     known = 1'b0;
     foreach (known_tests[i]) if (known_tests[i] == test_name) known = 1'b1;
+    foreach (handover_case_tests[i]) if (handover_case_tests[i] == test_name) known = 1'b1;
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $finish;

@@ -29,6 +29,11 @@ module gtm_adm
   input  gtm_charge_ret_t                        i_spill_ret,
   output logic [NUM_CLASSES-1:0]                 o_spill_mode,
 
+  // SPILL EXIT BY HAND-OVER (DEEP only)
+  output logic [NUM_CLASSES-1:0]                 o_spill_epoch,
+  input  logic [NUM_CLASSES-1:0]                 i_spill_caught,
+  input  logic [NUM_CLASSES-1:0]                 i_pool_epoch,
+
   // CREDIT FROM THE SCHEDULER
   input  gtm_frame_evt_t                         i_deq,
 
@@ -44,7 +49,7 @@ module gtm_adm
   localparam int BEAT_CNT_W = LEN_W - NBYTES_W;
   // Pool writes that i_pool_avail may not show yet, see the room test below
   localparam int AVAIL_WIN = AVAIL_LAT + 2;
-  localparam int WIN_CNT_W = $clog2(AVAIL_WIN + 1);
+  localparam int WIN_CNT_W = $clog2(2 * AVAIL_WIN + 1);
   localparam int ROOM_W = AVAIL_W + 1;
 
   typedef enum logic [2:0] {
@@ -58,9 +63,13 @@ module gtm_adm
   // SAMPLED POOL AND STAGING STATE
   logic signed [AVAIL_W-1:0]   avail_r;
   logic [AVAIL_WIN-1:0]        pool_hist_r;  // pool beats steered 1 to AVAIL_WIN cycles ago
+  logic [AVAIL_WIN-1:0]        hand_hist_r;  // hand-overs in the same cycles
   logic [WIN_CNT_W-1:0]        pool_recent;
   logic signed [ROOM_W-1:0]    avail_eff;
   logic                        pool_room_r;
+  logic                        hand_room_r;
+  logic [NUM_CLASSES-1:0]      caught_r;
+  logic [NUM_CLASSES-1:0]      pool_epoch_r;
   logic                        pool_low_r;
   logic                        spill_room_r;
   logic [NUM_CLASSES-1:0]      class_full_r;
@@ -69,23 +78,27 @@ module gtm_adm
   always_ff @(posedge i_clk) begin
     avail_r      <= i_pool_avail;
     spill_room_r <= i_spill_room;
+    caught_r     <= i_spill_caught;
+    pool_epoch_r <= i_pool_epoch;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_full_r[c] <= (i_pool_class_cells[c] >= i_spill_cfg.spill_cells[c]);
     end
   end
 
   // Every beat steered to the pool in the window counts against the sampled
-  // avail, and one more is assumed for the beat now being steered.
+  // avail, and one more is assumed for the beat now being steered. A
+  // hand-over counts once more for the cell its join will take.
   always_comb begin
     pool_recent = '0;
     for (int i = 0; i < AVAIL_WIN; i++) begin
-      pool_recent = pool_recent + WIN_CNT_W'(pool_hist_r[i]);
+      pool_recent = pool_recent + WIN_CNT_W'(pool_hist_r[i]) + WIN_CNT_W'(hand_hist_r[i]);
     end
     avail_eff = ROOM_W'(avail_r) - ROOM_W'(pool_recent) - ROOM_W'(1);
   end
 
   always_ff @(posedge i_clk) begin
     pool_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS));
+    hand_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS + 1));
     pool_low_r  <= (avail_eff < ROOM_W'(MAX_FRAME_CELLS))
                 || (avail_eff < $signed(ROOM_W'(i_spill_cfg.reserve_cells)));
   end
@@ -100,6 +113,13 @@ module gtm_adm
   logic [NUM_CLASSES-1:0]      spill_sof;
   logic [NUM_CLASSES-1:0]      spill_set;
   logic [NUM_CLASSES-1:0]      spill_clear;
+  logic [NUM_CLASSES-1:0]      epoch_r;
+  logic [NUM_CLASSES-1:0]      epoch_nxt;
+  logic [NUM_CLASSES-1:0]      hand;
+  logic                        hand_ok;
+  logic                        set_fires;
+  logic                        frame_epoch_r;
+  logic                        in_epoch;
 
   logic                        s1_pool_r;
   logic                        s1_spill_r;
@@ -129,11 +149,17 @@ module gtm_adm
   assign in_eof   = i_in_valid && i_in_beat.eof && (in_sof || frame_open_r);
 
   // Path and drop decision at SOF
+  // A hand-over needs the previous one joined (pool epoch equal to ours) and
+  // room for the frame and its join cell.
   always_comb begin
-    to_spill = 1'b0;
+    to_spill  = 1'b0;
+    set_fires = 1'b0;
+    hand_ok   = 1'b0;
     if (DEEP) begin
-      to_spill = spill_r[in_class]
-              || (i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r));
+      set_fires = i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r);
+      hand_ok   = spill_r[in_class] && caught_r[in_class] && !set_fires && hand_room_r
+               && (pool_epoch_r[in_class] == epoch_r[in_class]);
+      to_spill  = (spill_r[in_class] && !hand_ok) || set_fires;
     end
     room = to_spill ? spill_room_r : pool_room_r;
     if (!i_cfg.lossless[in_class] && (over[in_class] || !room)) begin
@@ -181,12 +207,14 @@ module gtm_adm
       frame_class_r  <= '0;
       frame_target_r <= TGT_NONE;
       frame_beats_r  <= '0;
+      frame_epoch_r  <= 1'b0;
     end else if (i_in_valid && (target != TGT_NONE)) begin
       frame_open_r   <= !i_in_beat.eof;
       frame_beats_r  <= beats_before + BEAT_CNT_W'(1);
       if (i_in_beat.sof) begin
         frame_class_r  <= in_class;
         frame_target_r <= sof_target;
+        frame_epoch_r  <= in_epoch;
       end
     end
   end
@@ -217,16 +245,24 @@ module gtm_adm
       spill_set[c]   = spill_sof[c] && !spill_r[c];
       spill_clear[c] = spill_r[c] && ring_zero[c] && !spill_open[c] && !spill_pend[c]
                     && !spill_sof[c];
+      hand[c]        = DEEP && in_sof && hand_ok && (sof_target == TGT_POOL)
+                    && (in_class == CLASS_W'(c));
     end
-    spill_nxt = DEEP ? (spill_set | (spill_r & ~spill_clear)) : '0;
+    spill_nxt = DEEP ? (spill_set | (spill_r & ~spill_clear & ~hand)) : '0;
+    epoch_nxt = epoch_r ^ hand;
   end
+
+  // A frame carries its class's epoch after any toggle at its own SOF
+  assign in_epoch = DEEP && (in_sof ? epoch_nxt[in_class] : frame_epoch_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spill_r     <= '0;
+      epoch_r     <= '0;
       ret_valid_r <= 1'b0;
     end else begin
       spill_r     <= spill_nxt;
+      epoch_r     <= epoch_nxt;
       ret_valid_r <= DEEP && i_spill_ret.valid;
     end
   end
@@ -284,19 +320,22 @@ module gtm_adm
       s2_pool_r   <= 1'b0;
       s2_spill_r  <= 1'b0;
       pool_hist_r <= '0;
+      hand_hist_r <= '0;
     end else begin
       s1_pool_r   <= (target == TGT_POOL);
       s1_spill_r  <= (target == TGT_SPILL);
       s2_pool_r   <= s1_pool_r;
       s2_spill_r  <= s1_spill_r;
       pool_hist_r <= {pool_hist_r[AVAIL_WIN-2:0], target == TGT_POOL};
+      hand_hist_r <= {hand_hist_r[AVAIL_WIN-2:0], hand != '0};
     end
   end
 
   // Beat data moves only with a valid beat
   always_ff @(posedge i_clk) begin
     if (fwd) begin
-      s1_beat_r <= i_in_beat;
+      s1_beat_r       <= i_in_beat;
+      s1_beat_r.epoch <= in_epoch;
     end
     if (s1_pool_r || s1_spill_r) begin
       s2_beat_r <= s1_beat_r;
@@ -308,6 +347,7 @@ module gtm_adm
   assign o_spill_valid = s2_spill_r;
   assign o_spill_beat  = s2_beat_r;
   assign o_spill_mode  = spill_r;
+  assign o_spill_epoch = epoch_r;
 
   // FRAME EVENTS AND CHARGE
   logic                        evt_accept_r;
@@ -463,9 +503,13 @@ module gtm_adm
   a_pool_beat_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pool_valid |-> !$isunknown(o_pool_beat.cls) && !$isunknown(o_pool_beat.eof))
   else $error("gtm_adm: unknown pool beat control");
+  a_beat_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pool_valid || o_spill_valid |-> !$isunknown(s2_beat_r.epoch))
+  else $error("gtm_adm: unknown beat epoch");
   if (!DEEP) begin : g_shallow_assert
     a_shallow_no_spill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_spill_valid && (o_spill_mode == '0))
+      !o_spill_valid && (o_spill_mode == '0) && (o_spill_epoch == '0)
+      && !(o_pool_valid && o_pool_beat.epoch))
     else $error("gtm_adm: spill path used in the shallow unit");
   end
 
@@ -479,17 +523,27 @@ module gtm_adm
       !spill_r[c] && spill_nxt[c] |-> spill_sof[c])
     else $error("gtm_adm: spill bit %0d set without a SOF", c);
     a_spill_fall: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spill_r[c] && !spill_nxt[c] |-> ring_zero[c] && !spill_open[c] && !spill_pend[c])
+      spill_r[c] && !spill_nxt[c]
+      |-> hand[c] || (ring_zero[c] && !spill_open[c] && !spill_pend[c]))
     else $error("gtm_adm: spill bit %0d cleared with ring charge or a frame open", c);
+    a_epoch_by_hand: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      epoch_nxt[c] != epoch_r[c] |-> hand[c] && spill_r[c] && caught_r[c]
+                                   && (pool_epoch_r[c] == epoch_r[c]))
+    else $error("gtm_adm: epoch of class %0d toggled without a hand-over", c);
+    a_hand_to_pool: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hand[c] |-> target == TGT_POOL && !spill_nxt[c])
+    else $error("gtm_adm: hand-over of class %0d did not send its frame to the pool", c);
+
+    c_hand_over: cover property (@(posedge i_clk) disable iff (!i_rst_n) hand[c]);
     a_spill_no_pool: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_sof && (in_class == CLASS_W'(c)) && spill_r[c] |-> target != TGT_POOL)
+      in_sof && (in_class == CLASS_W'(c)) && spill_r[c] |-> target != TGT_POOL || hand[c])
     else $error("gtm_adm: frame of spilling class %0d sent to the pool", c);
     a_mode_before_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spill_valid && o_spill_beat.sof && (o_spill_beat.cls == CLASS_W'(c))
       |-> $past(o_spill_mode[c]))
     else $error("gtm_adm: spill bit %0d not shown before its first beat", c);
     a_mode_with_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c])
+      o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c] || $past(o_spill_mode[c]))
     else $error("gtm_adm: spill bit %0d low with a beat at the staging", c);
     a_ring_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !ring_under[c])

@@ -19,6 +19,10 @@ module gtm_cell
   input  gtm_beat_t                              i_wr1_beat,
   output gtm_frame_evt_t                         o_wr1_append,
 
+  // SIDE RUNS AND THE JOIN (pool B)
+  input  logic [NUM_CLASSES-1:0]                 i_join,
+  output logic [NUM_CLASSES-1:0]                 o_epoch,
+
   // READER
   input  logic                                   i_deq_valid,
   input  logic [CLASS_W-1:0]                     i_deq_class,
@@ -31,6 +35,7 @@ module gtm_cell
   output logic [NUM_CLASSES-1:0]                 o_class_ready,  // a complete frame queued
   output logic [NUM_CLASSES-1:0][LEN_W-1:0]      o_head_bytes,   // length of that frame
   output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells,
+  output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_main_cells,   // without the side run
   output logic [CELL_CNT_W-1:0]                  o_free_cells,
   input  logic [CELL_CNT_W-1:0]                  i_ext_resv,     // refill reservation
   output logic signed [AVAIL_W-1:0]              o_avail_cells
@@ -41,13 +46,13 @@ module gtm_cell
   localparam int BANK_ADDR_W = IDX_W - 1;
   localparam int BANK_CNT_W = $clog2(BANK_CELLS + 1);
   localparam int READY_DEPTH = 4;
-  localparam int RESERVED = NUM_CLASSES / 2 + READY_DEPTH;  // tails, then ready cells
+  localparam int TAILS = NUM_CLASSES * NUM_WRITERS;  // main tails, then side tails
+  localparam int RESERVED = TAILS / 2 + READY_DEPTH;  // tails, then ready cells
   localparam int QUEUE_DEPTH = 8;
   localparam int QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int AGE_LIMIT = 2;
   localparam int SEQ_W = 8;
   localparam int PEND_DEPTH = 32;
-  localparam int LOCK_W = $clog2(PEND_DEPTH + 2);
   localparam int FCELL_W = $clog2(FRAME_CELLS + 1);
   localparam int SCRAP_CNT_W = $clog2(FRAME_CELLS + 1);
   localparam bit HAS_WR1 = (NUM_WRITERS > 1);
@@ -55,14 +60,21 @@ module gtm_cell
   // Frames between EOF and append. Each one is appended at most
   // QUEUE_DEPTH * (AGE_LIMIT + 1) cycles after its EOF and EOFs are at least
   // a cycle apart, so 32 entries are enough.
+  // A join entry carries the side run's frame count and its first two
+  // frames, so the reader can fill both free slots in one step.
   typedef struct packed {
-    logic [CLASS_W-1:0] cls;
-    logic               writer;
-    logic               scrapped;  // errored ingress frame, released instead
-    logic [LEN_W-1:0]   bytes;
-    logic [IDX_W-1:0]   succ;  // first cell of the class's next frame
-    logic [SEQ_W-1:0]   seq0;  // bank pushes up to and including the frame
-    logic [SEQ_W-1:0]   seq1;
+    logic [CLASS_W-1:0]    cls;
+    logic                  writer;
+    logic                  scrapped;  // errored ingress frame, released instead
+    logic                  side;      // side-run frame, appended with its join
+    logic                  join_entry;
+    logic [CELL_CNT_W-1:0] count;     // join: frames in the run
+    logic [LEN_W-1:0]      bytes;
+    logic [IDX_W-1:0]      succ;  // first cell of the class's next frame
+    logic [LEN_W-1:0]      bytes2;
+    logic [IDX_W-1:0]      succ2;
+    logic [SEQ_W-1:0]      seq0;  // bank pushes up to and including the frame
+    logic [SEQ_W-1:0]      seq1;
   } pend_t;
 
   localparam int PEND_W = $bits(pend_t);
@@ -74,10 +86,36 @@ module gtm_cell
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] frames_nxt;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] cells_r;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] cells_nxt;
-  logic [NUM_CLASSES-1:0][LOCK_W-1:0]     lock_cnt_r;  // frames from SOF to append
-  logic [NUM_CLASSES-1:0][LOCK_W-1:0]     lock_cnt_nxt;
-  logic [NUM_CLASSES-1:0]                 lock_owner_r;
-  logic [NUM_CLASSES-1:0]                 lock_owner_nxt;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] side_cells_r;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] main_cells_r;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] side_cells_nxt;
+
+  // SIDE RUNS AND JOIN STATE
+  logic [NUM_CLASSES-1:0]                 epoch_r;  // epoch of the class list
+  logic [NUM_CLASSES-1:0]                 epoch_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      stail_r;  // side tail
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      stail_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      rhead_r;  // side tail at the last join
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      rhead_nxt;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] run_frames_r;  // good side EOFs since the join
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] run_frames_nxt;
+  logic [NUM_CLASSES-1:0][1:0][LEN_W-1:0] run_bytes_r;  // first two frames of the run
+  logic [NUM_CLASSES-1:0][1:0][IDX_W-1:0] run_succ_r;
+  logic [NUM_CLASSES-1:0]                 side_started_r;  // join cell reserved
+  logic [NUM_CLASSES-1:0]                 side_started_nxt;
+  logic [NUM_CLASSES-1:0]                 hop_pend_r;  // hop cell without its table entry
+  logic [NUM_CLASSES-1:0]                 hop_pend_nxt;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      hop_cell_r;
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]      hop_cell_nxt;
+  logic [NUM_CLASSES-1:0]                 join_pend_r;
+  logic [CLASS_W-1:0]                     join_rr_r;
+  logic [CLASS_W-1:0]                     join_class;
+  logic                                   join_waiting;
+  logic                                   join_go;
+  logic                                   join_hop;  // the run holds a frame, a hop cell is written
+  logic [IDX_W-1:0]                       join_tail;
+  logic                                   join_table;  // the run's first frame is known
+  logic [$clog2(NUM_CLASSES+1)-1:0]       join_resv_nxt;
 
   // WRITER 0 STATE
   logic [IDX_W-1:0]        wr0_next_r;  // cell allocated for the next beat
@@ -89,6 +127,9 @@ module gtm_cell
   logic [FCELL_W-1:0]      wr0_cells_nxt;
   logic [LEN_W-1:0]        wr0_bytes_r;  // bytes of the open frame so far
   logic [IDX_W-1:0]        wr0_first_r;  // first cell of the open frame
+  logic                    wr0_side_r;   // the open frame is in its class's side run
+  logic                    wr0_side_nxt;
+  logic                    wr0_side;     // the beat on the port belongs to a side frame
 
   // WRITER 1 STATE, ONE SET PER CLASS
   logic [NUM_CLASSES-1:0]            wr1_open_r;
@@ -103,12 +144,18 @@ module gtm_cell
   logic [IDX_W-1:0]        frame_first;
 
   // WRITE STAGE
-  logic                    wr1_class_held;
   logic                    wr1_room;
   logic                    wr_go;
   logic                    wr_sel;
+  // The epoch is taken from the writer-0 port, before the writer select
+  /* verilator lint_off UNUSEDSIGNAL */
   gtm_beat_t               wr_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [IDX_W-1:0]        wr_cell;
+  logic [IDX_W-1:0]        push_cell;
+  logic                    push_go;
+  logic                    main_eof;
+  logic [IDX_W-1:0]        table_first;
   logic                    pref_bank;
   logic                    alloc_bank;
   logic [IDX_W-1:0]        alloc_cell;
@@ -134,6 +181,7 @@ module gtm_cell
   logic [1:0][NBYTES_W-1:0]           bank_nbytes;
   logic [1:0]                         bank_eof;
   logic [1:0]                         bank_err;
+  logic [1:0]                         bank_hop;
   logic [1:0]                         bank_write;
   logic [1:0][BANK_ADDR_W-1:0]        bank_write_addr;
 
@@ -178,40 +226,70 @@ module gtm_cell
   logic signed [AVAIL_W:0]   avail_wide;
   logic signed [AVAIL_W-1:0] avail_r;
 
+  // JOIN SELECT
+  // One join a cycle, in a cycle without an ingress beat, round robin from the
+  // class after the last one joined. Writer 1 is refused the port then.
+  always_comb begin
+    join_class = '0;
+    join_waiting   = 1'b0;
+    for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
+      logic [CLASS_W-1:0] c;
+      c = join_rr_r + CLASS_W'(k);
+      if (join_pend_r[c]) begin
+        join_class = c;
+        join_waiting   = 1'b1;
+      end
+    end
+  end
+
+  assign join_go    = HAS_WR1 && i_rst_n && join_waiting && !i_wr0_valid && (ready_valid != '0);
+  assign join_hop   = (stail_r[join_class] != rhead_r[join_class])
+                   || (wr0_open_r && wr0_side_r && (wr0_class_r == join_class));
+  assign join_tail  = wtail_r[join_class];
+  assign join_table = (run_frames_r[join_class] != '0);
+
   // WRITER SELECT
   // Writer 0 never waits, so writer 1 is offered the port only in cycles
-  // without an ingress beat. Writer 1 also waits while ingress holds its class,
-  // while a bank queue is half full (to keep the reader's share of the banks)
-  // or while no ready cell is queued.
-  assign wr1_class_held = (lock_cnt_r[i_wr1_beat.cls] != '0) && !lock_owner_r[i_wr1_beat.cls];
-  assign wr1_room       = (queue_count[0] < QCNT_W'(QUEUE_DEPTH / 2))
-                       && (queue_count[1] < QCNT_W'(QUEUE_DEPTH / 2))
-                       && (ready_valid != '0);
-  assign o_wr1_ready    = HAS_WR1 && i_rst_n && !i_wr0_valid && wr1_room
-                       && !(i_wr1_beat.sof && wr1_class_held);
+  // without an ingress beat or a join. Writer 1 also waits while a bank queue
+  // is half full (to keep the reader's share of the banks) or while no ready
+  // cell is queued. It never waits for its class, because the spill unit
+  // starts a frame only in the class list's epoch and no writer-0 frame of
+  // that epoch can then hold the class tail.
+  assign wr1_room    = (queue_count[0] < QCNT_W'(QUEUE_DEPTH / 2))
+                    && (queue_count[1] < QCNT_W'(QUEUE_DEPTH / 2))
+                    && (ready_valid != '0);
+  assign o_wr1_ready = HAS_WR1 && i_rst_n && !i_wr0_valid && !join_go && wr1_room;
 
   assign wr_go   = i_wr0_valid || (i_wr1_valid && o_wr1_ready);
   assign wr_sel  = !i_wr0_valid;
   assign wr_beat = wr_sel ? i_wr1_beat : i_wr0_beat;
 
   // CELL AND LINK
-  // A frame starts in its class's pre-allocated tail. Every beat takes the
-  // cell its successor is written to, from the bank opposite its own unless
-  // that bank has no ready cell. Writer 1 keeps the next cell of every class
-  // because the unpacker can move to another class at any beat.
-  assign wr0_cell   = i_wr0_beat.sof ? wtail_r[i_wr0_beat.cls] : wr0_next_r;
+  // A frame starts in its class's pre-allocated tail, or in the side tail when
+  // its epoch is not the list's. Every beat takes the cell its successor is
+  // written to, from the bank opposite its own unless that bank has no ready
+  // cell. Writer 1 keeps the next cell of every class because the unpacker
+  // can move to another class at any beat. A join writes the link word of
+  // the main tail (the hop cell) and takes a cell for the new side tail.
+  assign wr0_side   = HAS_WR1 && (i_wr0_beat.sof ? (i_wr0_beat.epoch != epoch_r[i_wr0_beat.cls])
+                                                 : wr0_side_r);
+  assign wr0_cell   = i_wr0_beat.sof ? (wr0_side ? stail_r[i_wr0_beat.cls] : wtail_r[i_wr0_beat.cls])
+                                     : wr0_next_r;
   assign wr1_cell   = i_wr1_beat.sof ? wtail_r[i_wr1_beat.cls] : wr1_next_r[i_wr1_beat.cls];
   assign wr_cell    = wr_sel ? wr1_cell : wr0_cell;
-  assign pref_bank  = !wr_cell[0];
+  assign push_go    = wr_go || (join_go && join_hop);
+  assign push_cell  = wr_go ? wr_cell : join_tail;
+  assign pref_bank  = !push_cell[0];
   assign alloc_bank = ready_valid[pref_bank] ? pref_bank : !pref_bank;
   assign alloc_cell = {ready_addr[alloc_bank], alloc_bank};
   assign wr_eof     = wr_go && wr_beat.eof;
   assign scrapped   = wr_eof && !wr_sel && wr_beat.err;
+  assign main_eof   = wr_eof && (wr_sel || !wr0_side);
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      push[b] = wr_go && (wr_cell[0] == b[0]);
-      take[b] = wr_go && (alloc_bank == b[0]);
+      push[b] = push_go && (push_cell[0] == b[0]);
+      take[b] = push_go && (alloc_bank == b[0]);
     end
   end
 
@@ -223,23 +301,66 @@ module gtm_cell
   assign frame_first = wr_sel ? wtail_r[i_wr1_beat.cls] : (wr_beat.sof ? wr_cell : wr0_first_r);
 
   always_comb begin
-    wr0_next_nxt  = wr0_next_r;
-    wr0_open_nxt  = wr0_open_r;
-    wr0_cells_nxt = wr0_cells_r;
-    wr1_next_nxt  = wr1_next_r;
-    wr1_open_nxt  = wr1_open_r;
-    wtail_nxt     = wtail_r;
+    wr0_next_nxt     = wr0_next_r;
+    wr0_open_nxt     = wr0_open_r;
+    wr0_cells_nxt    = wr0_cells_r;
+    wr0_side_nxt     = wr0_side_r;
+    wr1_next_nxt     = wr1_next_r;
+    wr1_open_nxt     = wr1_open_r;
+    wtail_nxt        = wtail_r;
+    stail_nxt        = stail_r;
+    rhead_nxt        = rhead_r;
+    epoch_nxt        = epoch_r;
+    run_frames_nxt   = run_frames_r;
+    side_started_nxt = side_started_r;
+    hop_pend_nxt     = hop_pend_r;
+    hop_cell_nxt     = hop_cell_r;
     if (wr_go && !wr_sel) begin
       wr0_next_nxt  = alloc_cell;
       wr0_open_nxt  = !wr_beat.eof;
       wr0_cells_nxt = wr_beat.eof ? '0 : (wr_beat.sof ? FCELL_W'(1) : wr0_cells_r + 1'b1);
+      wr0_side_nxt  = wr0_side;
+      if (wr_beat.sof && wr0_side) begin
+        side_started_nxt[wr_beat.cls] = 1'b1;
+      end
     end
     if (wr_go && wr_sel) begin
       wr1_next_nxt[wr_beat.cls] = alloc_cell;
       wr1_open_nxt[wr_beat.cls] = !wr_beat.eof;
     end
     if (wr_eof && !scrapped) begin
-      wtail_nxt[wr_beat.cls] = alloc_cell;
+      if (wr_sel || !wr0_side) begin
+        wtail_nxt[wr_beat.cls] = alloc_cell;
+      end else begin
+        stail_nxt[wr_beat.cls]      = alloc_cell;
+        run_frames_nxt[wr_beat.cls] = run_frames_r[wr_beat.cls] + 1'b1;
+      end
+    end
+    if (main_eof && !scrapped) begin
+      hop_pend_nxt[wr_beat.cls] = 1'b0;
+    end
+
+    // The side tail becomes the main tail, an open side frame of the class
+    // goes on as a main frame, and the hop cell waits for its table entry
+    // unless the run's first frame has already ended.
+    if (join_go) begin
+      epoch_nxt[join_class]        = !epoch_r[join_class];
+      side_started_nxt[join_class] = 1'b0;
+      if (join_hop) begin
+        wtail_nxt[join_class]      = stail_r[join_class];
+        stail_nxt[join_class]      = alloc_cell;
+        rhead_nxt[join_class]      = alloc_cell;
+        run_frames_nxt[join_class] = '0;
+        if (wr0_open_r && (wr0_class_r == join_class)) begin
+          wr0_side_nxt = 1'b0;
+        end
+        if (join_table) begin
+          hop_pend_nxt[join_class] = 1'b0;
+        end else if (!hop_pend_r[join_class]) begin
+          hop_pend_nxt[join_class] = 1'b1;
+          hop_cell_nxt[join_class] = join_tail;
+        end
+      end
     end
   end
 
@@ -247,25 +368,60 @@ module gtm_cell
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         wtail_r[c] <= IDX_W'(c);
+        stail_r[c] <= IDX_W'(NUM_CLASSES + c);
+        rhead_r[c] <= IDX_W'(NUM_CLASSES + c);
       end
-      wr0_next_r  <= '0;
-      wr0_open_r  <= 1'b0;
-      wr0_class_r <= '0;
-      wr0_cells_r <= '0;
-      wr1_next_r  <= '0;
-      wr1_open_r  <= '0;
+      wr0_next_r     <= '0;
+      wr0_open_r     <= 1'b0;
+      wr0_class_r    <= '0;
+      wr0_cells_r    <= '0;
+      wr0_side_r     <= 1'b0;
+      wr1_next_r     <= '0;
+      wr1_open_r     <= '0;
+      epoch_r        <= '0;
+      run_frames_r   <= '0;
+      side_started_r <= '0;
+      hop_pend_r     <= '0;
+      hop_cell_r     <= '0;
+      join_pend_r    <= '0;
+      join_rr_r      <= '0;
     end else begin
-      wtail_r     <= wtail_nxt;
-      wr0_next_r  <= wr0_next_nxt;
-      wr0_open_r  <= wr0_open_nxt;
-      wr0_cells_r <= wr0_cells_nxt;
-      wr1_next_r  <= wr1_next_nxt;
-      wr1_open_r  <= wr1_open_nxt;
+      wtail_r        <= wtail_nxt;
+      wr0_next_r     <= wr0_next_nxt;
+      wr0_open_r     <= wr0_open_nxt;
+      wr0_cells_r    <= wr0_cells_nxt;
+      wr0_side_r     <= wr0_side_nxt;
+      wr1_next_r     <= wr1_next_nxt;
+      wr1_open_r     <= wr1_open_nxt;
+      if (HAS_WR1) begin
+        stail_r        <= stail_nxt;
+        rhead_r        <= rhead_nxt;
+        epoch_r        <= epoch_nxt;
+        run_frames_r   <= run_frames_nxt;
+        side_started_r <= side_started_nxt;
+        hop_pend_r     <= hop_pend_nxt;
+        hop_cell_r     <= hop_cell_nxt;
+        join_pend_r    <= (join_pend_r | i_join)
+                        & ~(join_go ? (NUM_CLASSES'(1) << join_class) : '0);
+        if (join_go) begin
+          join_rr_r <= join_class + 1'b1;
+        end
+      end
       if (wr_go && !wr_sel) begin
         wr0_class_r <= wr_beat.cls;
       end
     end
   end
+
+  // The first two good frames of a side run, for the hop cell and the reader
+  always_ff @(posedge i_clk) begin
+    if (wr_eof && !scrapped && !wr_sel && wr0_side && (run_frames_r[wr_beat.cls] < 2)) begin
+      run_bytes_r[wr_beat.cls][run_frames_r[wr_beat.cls][0]] <= frame_bytes;
+      run_succ_r[wr_beat.cls][run_frames_r[wr_beat.cls][0]]  <= alloc_cell;
+    end
+  end
+
+  assign o_epoch = epoch_r;
 
   // Frame lengths and first cells are only read inside a frame
   always_ff @(posedge i_clk) begin
@@ -283,19 +439,28 @@ module gtm_cell
   // FRAME TABLE WRITE
   // Registered to keep the writer select off the table's write port. A
   // released frame is not written, and its successor starts in the same tail.
+  // The first good frame after a hop cell is entered at the hop cell, which
+  // is where its predecessor's successor points. A join and an EOF never
+  // share a cycle, so they share the port.
+  assign table_first = (main_eof && hop_pend_r[wr_beat.cls]) ? hop_cell_r[wr_beat.cls] : frame_first;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_we_r <= 1'b0;
     end else begin
-      frame_we_r <= wr_eof && !scrapped;
+      frame_we_r <= (wr_eof && !scrapped) || (join_go && join_hop && join_table);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (wr_eof) begin
-      frame_first_r <= frame_first;
+      frame_first_r <= table_first;
       frame_bytes_r <= frame_bytes;
       frame_succ_r  <= alloc_cell;
+    end else if (join_go) begin
+      frame_first_r <= hop_pend_r[join_class] ? hop_cell_r[join_class] : join_tail;
+      frame_bytes_r <= run_bytes_r[join_class][0];
+      frame_succ_r  <= run_succ_r[join_class][0];
     end
   end
 
@@ -335,12 +500,13 @@ module gtm_cell
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_push        (push[b]),
-      .i_push_addr   (wr_cell[IDX_W-1:1]),
+      .i_push_addr   (push_cell[IDX_W-1:1]),
       .i_push_data   (wr_beat.data),
-      .i_push_next   (alloc_cell),
-      .i_push_nbytes (wr_beat.nbytes),
-      .i_push_eof    (wr_beat.eof),
-      .i_push_err    (wr_beat.err),
+      .i_push_next   (wr_go ? alloc_cell : rhead_r[join_class]),
+      .i_push_nbytes (wr_go ? wr_beat.nbytes : NBYTES_W'(0)),
+      .i_push_eof    (wr_go && wr_beat.eof),
+      .i_push_err    (wr_go && wr_beat.err),
+      .i_push_hop    (!wr_go),
       .o_queue_count (queue_count[b]),
       .o_push_seq    (push_seq[b]),
       .o_write_seq   (write_seq[b]),
@@ -352,6 +518,7 @@ module gtm_cell
       .o_read_nbytes (bank_nbytes[b]),
       .o_read_eof    (bank_eof[b]),
       .o_read_err    (bank_err[b]),
+      .o_read_hop    (bank_hop[b]),
       .o_write       (bank_write[b]),
       .o_write_addr  (bank_write_addr[b])
     );
@@ -383,10 +550,13 @@ module gtm_cell
     .i_frame_first  (frame_first_r),
     .i_frame_bytes  (frame_bytes_r),
     .i_frame_succ   (frame_succ_r),
-    .i_append       (append && !pend_head.scrapped),
+    .i_append       (append && !pend_head.scrapped && !pend_head.side),
     .i_append_class (pend_head.cls),
+    .i_append_count (pend_head.join_entry ? pend_head.count : CELL_CNT_W'(1)),
     .i_append_bytes (pend_head.bytes),
     .i_append_succ  (pend_head.succ),
+    .i_append_bytes2 (pend_head.bytes2),
+    .i_append_succ2 (pend_head.succ2),
     .o_class_ready  (o_class_ready),
     .o_head_bytes   (o_head_bytes),
     .i_deq_valid    (i_deq_valid),
@@ -401,6 +571,7 @@ module gtm_cell
     .i_bank_nbytes  (bank_nbytes),
     .i_bank_eof     (bank_eof),
     .i_bank_err     (bank_err),
+    .i_bank_hop     (bank_hop),
     .o_issue        (rd_issue),
     .o_issue_cell   (rd_issue_cell),
     .o_issue_class  (rd_issue_class),
@@ -415,12 +586,19 @@ module gtm_cell
   // APPEND
   // A frame joins its list once both bank queues have written every cell
   // pushed up to its EOF, so the reader never meets a cell still queued.
+  // A join entry follows every EOF written before it, so the side frames it
+  // appends have all left the FIFO, and it waits for the hop cell's link.
   assign pend_in = '{
-    cls:      wr_beat.cls,
-    writer:   wr_sel,
+    cls:      wr_go ? wr_beat.cls : join_class,
+    writer:   wr_go && wr_sel,
     scrapped: scrapped,
-    bytes:    frame_bytes,
-    succ:     alloc_cell,
+    side:     wr_go && !wr_sel && wr0_side,
+    join_entry: !wr_go,
+    count:    run_frames_r[join_class],
+    bytes:    wr_go ? frame_bytes : run_bytes_r[join_class][0],
+    succ:     wr_go ? alloc_cell : run_succ_r[join_class][0],
+    bytes2:   run_bytes_r[join_class][1],
+    succ2:    run_succ_r[join_class][1],
     seq0:     push_seq[0] + SEQ_W'(push[0]),
     seq1:     push_seq[1] + SEQ_W'(push[1])
   };
@@ -432,7 +610,7 @@ module gtm_cell
   ) u_pend (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_push_valid (wr_eof),
+    .i_push_valid (wr_eof || (join_go && join_hop)),
     .o_push_ready (pend_room),
     .i_push_data  (pend_in),
     .o_pop_valid  (pend_valid),
@@ -448,14 +626,14 @@ module gtm_cell
   assign append    = pend_valid && pend_done;
 
   // CLASS COUNTS
+  // A join moves the side run's cells to the list and adds the hop cell
   always_comb begin
     frames_nxt     = frames_r;
     cells_nxt      = cells_r;
-    lock_cnt_nxt   = lock_cnt_r;
-    lock_owner_nxt = lock_owner_r;
+    side_cells_nxt = side_cells_r;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (append && !pend_head.scrapped && pend_head.cls == CLASS_W'(c)) begin
-        frames_nxt[c] = frames_nxt[c] + 1'b1;
+      if (append && !pend_head.scrapped && !pend_head.side && pend_head.cls == CLASS_W'(c)) begin
+        frames_nxt[c] = frames_nxt[c] + (pend_head.join_entry ? pend_head.count : CELL_CNT_W'(1));
       end
       if (deq_take && i_deq_class == CLASS_W'(c)) begin
         frames_nxt[c] = frames_nxt[c] - 1'b1;
@@ -463,20 +641,24 @@ module gtm_cell
 
       if (wr_go && wr_beat.cls == CLASS_W'(c)) begin
         cells_nxt[c] = cells_nxt[c] + 1'b1;
+        if (!wr_sel && wr0_side) begin
+          side_cells_nxt[c] = side_cells_nxt[c] + 1'b1;
+        end
       end
       if (rd_issue && rd_issue_class == CLASS_W'(c)) begin
         cells_nxt[c] = cells_nxt[c] - 1'b1;
       end
       if (scrapped && wr_beat.cls == CLASS_W'(c)) begin
         cells_nxt[c] = cells_nxt[c] - CELL_CNT_W'(wr0_cells_r) - 1'b1;
+        if (wr0_side) begin
+          side_cells_nxt[c] = side_cells_nxt[c] - CELL_CNT_W'(wr0_cells_r) - 1'b1;
+        end
       end
-
-      if (wr_go && wr_beat.sof && wr_beat.cls == CLASS_W'(c)) begin
-        lock_cnt_nxt[c]   = lock_cnt_nxt[c] + 1'b1;
-        lock_owner_nxt[c] = wr_sel;
-      end
-      if (append && pend_head.cls == CLASS_W'(c)) begin
-        lock_cnt_nxt[c] = lock_cnt_nxt[c] - 1'b1;
+      if (join_go && join_class == CLASS_W'(c)) begin
+        side_cells_nxt[c] = '0;
+        if (join_hop) begin
+          cells_nxt[c] = cells_nxt[c] + 1'b1;
+        end
       end
     end
   end
@@ -485,14 +667,16 @@ module gtm_cell
     if (!i_rst_n) begin
       frames_r      <= '0;
       cells_r       <= '0;
-      lock_cnt_r    <= '0;
-      lock_owner_r  <= '0;
+      side_cells_r  <= '0;
+      main_cells_r  <= '0;
       wr1_append_r  <= '0;
     end else begin
       frames_r     <= frames_nxt;
       cells_r      <= cells_nxt;
-      lock_cnt_r   <= lock_cnt_nxt;
-      lock_owner_r <= lock_owner_nxt;
+      side_cells_r <= HAS_WR1 ? side_cells_nxt : '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        main_cells_r[c] <= cells_nxt[c] - (HAS_WR1 ? side_cells_nxt[c] : '0);
+      end
       wr1_append_r.valid <= HAS_WR1 && append && pend_head.writer;
       wr1_append_r.cls   <= pend_head.cls;
       wr1_append_r.bytes <= pend_head.bytes;
@@ -500,6 +684,7 @@ module gtm_cell
   end
 
   assign o_class_cells = cells_r;
+  assign o_main_cells  = main_cells_r;
   assign o_wr1_append  = wr1_append_r;
 
   // FREE CELLS AND RESERVATION
@@ -509,12 +694,22 @@ module gtm_cell
   // the next SOF decision. The cells a write takes and the change of the
   // ingress reservation are folded into one term chosen by the beat type,
   // which leaves a single subtraction after the writer select.
-  assign free_nxt = free_r - CELL_CNT_W'(wr_go) + CELL_CNT_W'(rd_rel_valid)
+  assign free_nxt = free_r - CELL_CNT_W'(push_go) + CELL_CNT_W'(rd_rel_valid)
                   + CELL_CNT_W'(scrap_rel_valid);
+
+  // One cell per class from its first side SOF to its join, for the join
+  always_comb begin
+    join_resv_nxt = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      join_resv_nxt = join_resv_nxt + $bits(join_resv_nxt)'(HAS_WR1 && side_started_nxt[c]);
+    end
+  end
   assign resv_nxt = wr0_open_nxt ? CELL_CNT_W'(FRAME_CELLS) - CELL_CNT_W'(wr0_cells_nxt) : '0;
 
   always_comb begin
-    if (!wr_go) begin
+    if (join_go) begin
+      resv_term = resv_r + CELL_CNT_W'(join_hop);
+    end else if (!wr_go) begin
       resv_term = resv_r;
     end else if (wr_sel) begin
       resv_term = resv_r + 1'b1;
@@ -529,16 +724,16 @@ module gtm_cell
 
   assign avail_base = (AVAIL_W+1)'(free_r) + (AVAIL_W+1)'(rd_rel_valid)
                     + (AVAIL_W+1)'(scrap_rel_valid) - (AVAIL_W+1)'(i_ext_resv);
-  assign avail_wide = avail_base - (AVAIL_W+1)'(resv_term);
+  assign avail_wide = avail_base - (AVAIL_W+1)'(resv_term) - (AVAIL_W+1)'(join_resv_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r  <= CELL_CNT_W'(NUM_CELLS - NUM_CLASSES);
-      resv_r  <= '0;
-      avail_r <= AVAIL_W'(NUM_CELLS - NUM_CLASSES);
+      free_r      <= CELL_CNT_W'(NUM_CELLS - TAILS);
+      resv_r      <= '0;
+      avail_r     <= AVAIL_W'(NUM_CELLS - TAILS);
     end else begin
-      free_r <= free_nxt;
-      resv_r <= resv_nxt;
+      free_r      <= free_nxt;
+      resv_r      <= resv_nxt;
       if (avail_wide < -(2 ** (AVAIL_W - 1))) begin
         avail_r <= AVAIL_W'(-(2 ** (AVAIL_W - 1)));
       end else begin
@@ -552,15 +747,17 @@ module gtm_cell
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Every cell is free, queued for release, in a class list or open frame,
-  // the one unwritten cell each class holds, or read and on its way back.
-  // That cell is the class tail while no frame of the class is open, else
-  // the next cell of the open frame. Writer 1 can have a frame open in every
-  // class at once, so the unwritten cells must also be distinct and no class
-  // may be open on both writers.
+  // Every cell is free, queued for release, in a class list, side run or
+  // open frame, one of the unwritten cells each class holds, or read and on
+  // its way back. The main cell is the class tail while no main frame of the
+  // class is open, else the next cell of the open frame, and the side cell
+  // likewise for side frames (pool B). Writer 1 can have a frame open in
+  // every class at once, so the unwritten cells must also be distinct and no
+  // class tail may be held by both writers.
   logic [CELL_CNT_W+3:0]             cells_total;
   logic [NUM_CLASSES-1:0]            wr0_open_class;
-  logic [NUM_CLASSES-1:0][IDX_W-1:0] unwritten_cell;
+  logic [NUM_CLASSES-1:0]            wr0_main_class;
+  logic [TAILS-1:0][IDX_W-1:0]       unwritten_cell;
   logic                              unwritten_distinct;
   logic                              conserved;
 
@@ -570,17 +767,22 @@ module gtm_cell
     unwritten_distinct = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       wr0_open_class[c] = wr0_open_r && (wr0_class_r == CLASS_W'(c));
+      wr0_main_class[c] = wr0_open_class[c] && !wr0_side_r;
       if (wr1_open_r[c]) begin
         unwritten_cell[c] = wr1_next_r[c];
-      end else if (wr0_open_class[c]) begin
+      end else if (wr0_main_class[c]) begin
         unwritten_cell[c] = wr0_next_r;
       end else begin
         unwritten_cell[c] = wtail_r[c];
       end
-      cells_total += (CELL_CNT_W+4)'(cells_r[c]) + (CELL_CNT_W+4)'(1);
+      if (HAS_WR1) begin
+        unwritten_cell[(NUM_WRITERS-1)*NUM_CLASSES+c] =
+          (wr0_open_class[c] && wr0_side_r) ? wr0_next_r : stail_r[c];
+      end
+      cells_total += (CELL_CNT_W+4)'(cells_r[c]) + (CELL_CNT_W+4)'(NUM_WRITERS);
     end
-    for (int i = 0; i < NUM_CLASSES; i++) begin
-      for (int j = i + 1; j < NUM_CLASSES; j++) begin
+    for (int i = 0; i < TAILS; i++) begin
+      for (int j = i + 1; j < TAILS; j++) begin
         if (unwritten_cell[i] == unwritten_cell[j]) begin
           unwritten_distinct = 1'b0;
         end
@@ -588,7 +790,7 @@ module gtm_cell
     end
     conserved = (cells_total == (CELL_CNT_W+4)'(NUM_CELLS))
              && (free_r == CELL_CNT_W'(bank_free[0]) + CELL_CNT_W'(bank_free[1]))
-             && ((wr0_open_class & wr1_open_r) == '0) && unwritten_distinct;
+             && ((wr0_main_class & wr1_open_r) == '0) && unwritten_distinct;
   end
 
 `ifndef FORMAL
@@ -602,7 +804,7 @@ module gtm_cell
   else $error("gtm_cell: cells not conserved (%0d)", cells_total);
 
   a_alloc_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_go |-> ready_valid[alloc_bank])
+    push_go |-> ready_valid[alloc_bank])
   else $error("gtm_cell: no ready cell for a write");
 
   a_resv_covered: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -610,10 +812,51 @@ module gtm_cell
   else $error("gtm_cell: free cells %0d below the ingress reservation %0d", free_r, resv_r);
 
   a_avail_term: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    avail_wide == (AVAIL_W+1)'(free_nxt) - (AVAIL_W+1)'(resv_nxt) - (AVAIL_W+1)'(i_ext_resv));
+    avail_wide == (AVAIL_W+1)'(free_nxt) - (AVAIL_W+1)'(resv_nxt) - (AVAIL_W+1)'(i_ext_resv)
+                - (AVAIL_W+1)'(join_resv_nxt));
 
+  // One writer per class tail, from SOF to EOF
   a_wr0_not_held_by_wr1: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr0_valid && i_wr0_beat.sof |-> !(lock_cnt_r[i_wr0_beat.cls] != '0 && lock_owner_r[i_wr0_beat.cls]));
+    i_wr0_valid && i_wr0_beat.sof && !wr0_side |-> !wr1_open_r[i_wr0_beat.cls])
+  else $error("gtm_cell: writer 0 finds the class-%0d tail held by writer 1", i_wr0_beat.cls);
+
+  a_wr1_not_held_by_wr0: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr1_valid && o_wr1_ready && i_wr1_beat.sof |-> !wr0_main_class[i_wr1_beat.cls])
+  else $error("gtm_cell: writer 1 finds the class-%0d tail held by writer 0", i_wr1_beat.cls);
+
+  if (HAS_WR1) begin : g_join_checks
+    // A join never meets a writer-1 frame or a main writer-0 frame of its
+    // class, and its request is one pulse per hand-over.
+    a_join_no_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      join_go |-> !wr1_open_r[join_class] && !wr0_main_class[join_class])
+    else $error("gtm_cell: join of class %0d inside a frame on its main tail", join_class);
+
+    a_join_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_join & join_pend_r) == '0)
+    else $error("gtm_cell: join requested again before it was taken");
+
+    a_join_resv: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      join_go && join_hop |-> side_started_r[join_class] && (free_r != '0))
+    else $error("gtm_cell: join cell of class %0d was not reserved", join_class);
+
+    a_side_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr1_valid && o_wr1_ready && i_wr1_beat.sof |-> i_wr1_beat.epoch == epoch_r[i_wr1_beat.cls])
+    else $error("gtm_cell: writer-1 frame outside the epoch of the class-%0d list", i_wr1_beat.cls);
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      a_main_cells: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(cells_r[c]) == 32'(main_cells_r[c]) + 32'(side_cells_r[c]));
+      a_run_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stail_r[c] == rhead_r[c] |-> run_frames_r[c] == '0);
+      a_side_cells: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stail_r[c] == rhead_r[c] && !(wr0_open_class[c] && wr0_side_r) |-> side_cells_r[c] == '0)
+      else $error("gtm_cell: class %0d holds side cells with an empty side run", c);
+      c_join_hop: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        join_go && join_class == CLASS_W'(c) && join_hop);
+      c_join_open_side: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        join_go && join_class == CLASS_W'(c) && wr0_open_class[c] && wr0_side_r);
+    end
+  end
 
   if (HAS_WR1) begin : g_wr1_checks
     a_wr1_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -629,8 +872,6 @@ module gtm_cell
     i_wr1_valid && o_wr1_ready |-> i_wr1_beat.sof == !wr1_open_r[i_wr1_beat.cls])
   else $error("gtm_cell: writer-1 %s for class %0d", i_wr1_beat.sof ? "SOF inside a frame" : "beat outside a frame", i_wr1_beat.cls);
 
-  a_one_writer_per_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_go && wr_beat.sof |-> (wr_sel ? !wr0_open_class[wr_beat.cls] : !wr1_open_r[wr_beat.cls]));
 
   a_frame_length: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr0_valid && !i_wr0_beat.eof |-> int'(wr0_cells_r) < FRAME_CELLS - 1);
@@ -698,9 +939,6 @@ module gtm_cell
     o_rd_valid && o_rd_beat.eof |-> deq_bytes_known && (read_bytes == deq_bytes_head))
   else $error("gtm_cell: frame of %0d bytes read, %0d shown at its dequeue", read_bytes, deq_bytes_head);
 
-  a_append_lock: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    append |-> lock_cnt_r[pend_head.cls] != '0);
-
   a_pend_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pend_valid == (pend_count != '0) && (!wr_eof || pend_room));
 
@@ -749,6 +987,43 @@ module gtm_cell
       end
     end
   end
+
+  // A side-run cell is never read before its run joins the class list
+  typedef struct packed {
+    logic               side;
+    logic [CLASS_W-1:0] cls;
+    int                 gen;
+  } side_mark_t;
+
+  side_mark_t side_mark_r[NUM_CELLS];
+  int         joins_r[NUM_CLASSES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_CELLS; i++) begin
+        side_mark_r[i] <= '0;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        joins_r[c] <= 0;
+      end
+    end else begin
+      if (wr_go) begin
+        side_mark_r[wr_cell] <= '{
+          side: !wr_sel && wr0_side,
+          cls:  wr_beat.cls,
+          gen:  joins_r[wr_beat.cls]
+        };
+      end
+      if (join_go) begin
+        joins_r[join_class] <= joins_r[join_class] + 1;
+      end
+    end
+  end
+
+  a_side_hidden: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue && side_mark_r[rd_issue_cell].side
+    |-> joins_r[side_mark_r[rd_issue_cell].cls] > side_mark_r[rd_issue_cell].gen)
+  else $error("gtm_cell: side-run cell %0d read before its join", rd_issue_cell);
 
   a_read_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue |-> written_r[rd_issue_cell] && queued_r[rd_issue_cell] == 0)

@@ -21,6 +21,7 @@ module gtm_cell_bank
   input  logic [NBYTES_W-1:0] i_push_nbytes,
   input  logic                i_push_eof,
   input  logic                i_push_err,
+  input  logic                i_push_hop,
   output logic [QCNT_W-1:0]   o_queue_count,
   output logic [SEQ_W-1:0]    o_push_seq,  // pushes so far, modulo
   output logic [SEQ_W-1:0]    o_write_seq,  // RAM writes so far, modulo
@@ -34,13 +35,14 @@ module gtm_cell_bank
   output logic [NBYTES_W-1:0] o_read_nbytes,
   output logic                o_read_eof,
   output logic                o_read_err,
+  output logic                o_read_hop,
 
   // RAM WRITE, FOR CHECKS
   output logic                o_write,
   output logic [ADDR_W-1:0]   o_write_addr
 );
 
-  localparam int LINK_W = IDX_W + NBYTES_W + 2;
+  localparam int LINK_W = IDX_W + NBYTES_W + 3;
   localparam int ENTRY_W = ADDR_W + DATA_W + LINK_W;
   localparam int AGE_W = $clog2(AGE_LIMIT + 1);
 
@@ -49,6 +51,7 @@ module gtm_cell_bank
     logic [NBYTES_W-1:0] nbytes;
     logic                eof;
     logic                err;
+    logic                hop;   // join cell, no data
   } link_t;
 
   typedef struct packed {
@@ -86,7 +89,13 @@ module gtm_cell_bank
   assign push_entry = '{
     addr: i_push_addr,
     data: i_push_data,
-    link: '{next: i_push_next, nbytes: i_push_nbytes, eof: i_push_eof, err: i_push_err}
+    link: '{
+      next:   i_push_next,
+      nbytes: i_push_nbytes,
+      eof:    i_push_eof,
+      err:    i_push_err,
+      hop:    i_push_hop
+    }
   };
 
   gtm_fifo #(
@@ -159,6 +168,7 @@ module gtm_cell_bank
   assign o_read_nbytes = read_link.nbytes;
   assign o_read_eof    = read_link.eof;
   assign o_read_err    = read_link.err;
+  assign o_read_hop    = read_link.hop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -18,8 +18,11 @@ module gtm_cell_reader
   // APPEND
   input  logic                              i_append,
   input  logic [CLASS_W-1:0]                i_append_class,
+  input  logic [CELL_CNT_W-1:0]             i_append_count,  // frames, more than one at a join
   input  logic [LEN_W-1:0]                  i_append_bytes,
   input  logic [IDX_W-1:0]                  i_append_succ,
+  input  logic [LEN_W-1:0]                  i_append_bytes2,  // second frame of a join
+  input  logic [IDX_W-1:0]                  i_append_succ2,
 
   // HEAD FRAMES
   output logic [NUM_CLASSES-1:0]            o_class_ready,
@@ -40,6 +43,7 @@ module gtm_cell_reader
   input  logic [1:0][NBYTES_W-1:0]          i_bank_nbytes,
   input  logic [1:0]                        i_bank_eof,
   input  logic [1:0]                        i_bank_err,
+  input  logic [1:0]                        i_bank_hop,
 
   // ISSUED CELL
   output logic                              o_issue,
@@ -82,6 +86,9 @@ module gtm_cell_reader
   logic [CLASS_W-1:0]   cell_class;
   logic                 issue;
 
+  logic                 hop_cell;
+  logic                 hop_sof_r;  // a hop cell was read in place of the frame's first cell
+  logic                 rd2_hop_r;
   logic                 rel_valid_r;
   logic [IDX_W-1:0]     rel_cell_r;
   logic                 rd_valid_r;
@@ -112,6 +119,7 @@ module gtm_cell_reader
   logic [NUM_CLASSES-1:0][IDX_W-1:0]      link_nxt;
   logic [NUM_CLASSES-1:0]                 returned;
   logic [NUM_CLASSES-1:0]                 direct;
+  logic [NUM_CLASSES-1:0]                 direct2;
   logic                                   fetch;
   logic [IDX_W-1:0]                       fetch_addr;
   logic                                   fetch_valid_r;  // table read issued last cycle
@@ -194,7 +202,7 @@ module gtm_cell_reader
       rd1_valid_r  <= issue;
       hold_valid_r <= mid_frame && !issue;
       rel_valid_r  <= issue;
-      rd_valid_r   <= rd1_valid_r;
+      rd_valid_r   <= rd1_valid_r && !hop_cell;
       if (issue) begin
         rd1_bank_r  <= read_cell[0];
         rd1_sof_r   <= !mid_frame;
@@ -262,9 +270,11 @@ module gtm_cell_reader
         next_bytes_nxt[c] = second_bytes;
       end
 
-      // append straight into a free slot while the table holds none
-      direct[c] = i_append && (i_append_class == CLASS_W'(c)) && (stored_r[c] == '0)
-               && !(head_valid_nxt[c] && next_valid_nxt[c]);
+      // append straight into free slots while the table holds none; a join
+      // can fill both
+      direct[c]  = i_append && (i_append_class == CLASS_W'(c)) && (stored_r[c] == '0)
+                && (i_append_count != '0) && !(head_valid_nxt[c] && next_valid_nxt[c]);
+      direct2[c] = direct[c] && !head_valid_nxt[c] && (i_append_count > CELL_CNT_W'(1));
       if (direct[c]) begin
         if (!head_valid_nxt[c]) begin
           head_valid_nxt[c] = 1'b1;
@@ -274,16 +284,23 @@ module gtm_cell_reader
           next_bytes_nxt[c] = i_append_bytes;
         end
       end
+      if (direct2[c]) begin
+        next_valid_nxt[c] = 1'b1;
+        next_bytes_nxt[c] = i_append_bytes2;
+      end
 
       stored_nxt[c] = stored_r[c];
-      if (i_append && (i_append_class == CLASS_W'(c)) && !direct[c]) begin
-        stored_nxt[c] = stored_nxt[c] + 1'b1;
+      if (i_append && (i_append_class == CLASS_W'(c))) begin
+        stored_nxt[c] = stored_nxt[c] + (IDX_W+1)'(i_append_count)
+                      - (IDX_W+1)'(direct[c]) - (IDX_W+1)'(direct2[c]);
       end
       if (fetch && (i_deq_class == CLASS_W'(c))) begin
         stored_nxt[c] = stored_nxt[c] - 1'b1;
       end
 
-      if (direct[c]) begin
+      if (direct2[c]) begin
+        link_nxt[c] = i_append_succ2;
+      end else if (direct[c]) begin
         link_nxt[c] = i_append_succ;
       end else if (returned[c]) begin
         link_nxt[c] = fetch_entry.succ;
@@ -326,13 +343,30 @@ module gtm_cell_reader
   assign o_head_bytes  = head_bytes_r;
 
   // BEAT OUTPUT
+  // A hop cell (pool B join) is read and released like any cell, but its beat
+  // is dropped and the next beat of the chain carries the SOF.
+  assign hop_cell = i_bank_hop[rd1_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hop_sof_r <= 1'b0;
+      rd2_hop_r <= 1'b0;
+    end else begin
+      rd2_hop_r <= rd1_valid_r && hop_cell;
+      if (rd1_valid_r) begin
+        hop_sof_r <= hop_cell && (rd1_sof_r || hop_sof_r);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rd1_valid_r) begin
-      rd_beat_r.sof    <= rd1_sof_r;
+      rd_beat_r.sof    <= rd1_sof_r || hop_sof_r;
       rd_beat_r.eof    <= link_eof;
       rd_beat_r.cls    <= rd1_class_r;
       rd_beat_r.nbytes <= i_bank_nbytes[rd1_bank_r];
       rd_beat_r.err    <= i_bank_err[rd1_bank_r] && link_eof;
+      rd_beat_r.epoch  <= 1'b0;
       rd_beat_r.data   <= i_bank_data[rd1_bank_r];
     end
   end
@@ -350,7 +384,10 @@ module gtm_cell_reader
   a_issue_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> i_rd_en && !i_bank_block[read_cell[0]]);
   a_beat_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> ##2 o_rd_valid);
+    issue |-> ##2 (o_rd_valid || rd2_hop_r));
+  a_hop_inside: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd1_valid_r && hop_cell |-> !link_eof && (rd1_sof_r || hop_sof_r))
+  else $error("gtm_cell_reader: hop cell not at the start of a frame");
   a_cmd_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_valid == (cmd_count != '0));
   a_known_cell: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -73,6 +73,7 @@ package gtm_pkg;
     logic [CLASS_W-1:0]  cls;     // valid on every beat
     logic [NBYTES_W-1:0] nbytes;  // bytes in the beat minus one, 63 unless eof
     logic                err;     // valid at eof
+    logic                epoch;   // class epoch at SOF in adm_s2l, zero toward the span
     logic [DATA_W-1:0]   data;
   } gtm_beat_t;
 

@@ -234,6 +234,7 @@ module gtm_pfc_rx
     out_beat_nxt.cls    = beat_class;
     out_beat_nxt.nbytes = giant_cut ? '1 : nbytes;
     out_beat_nxt.err    = (in_last_r && in_user_r) || giant_cut || giant_long;
+    out_beat_nxt.epoch  = 1'b0;
     out_beat_nxt.data   = in_data_r;
 
     pfc_valid_nxt = in_valid_r && in_last_r && (kind == KIND_PFC) && !in_user_r && !runt;

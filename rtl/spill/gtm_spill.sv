@@ -23,8 +23,14 @@ module gtm_spill
   output gtm_beat_t                              o_pb_beat,
   input  gtm_frame_evt_t                         i_pb_append,
   input  logic signed [AVAIL_W-1:0]              i_pb_avail,
-  input  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pb_class_cells,
+  input  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pb_main_cells,
   output logic [CELL_CNT_W-1:0]                  o_pb_resv,
+
+  // SPILL EXIT BY HAND-OVER
+  output logic [NUM_CLASSES-1:0]                 o_caught_up,
+  input  logic [NUM_CLASSES-1:0]                 i_adm_epoch,
+  input  logic [NUM_CLASSES-1:0]                 i_pb_epoch,
+  output logic [NUM_CLASSES-1:0]                 o_pb_join,
 
   // AXI4 MASTER TOWARD HBM
   output logic                                   o_hbm_awvalid,
@@ -72,8 +78,10 @@ module gtm_spill
   logic gclk;
   logic busy;
   logic clk_en;
+  logic [NUM_CLASSES-1:0] own_epoch_r;  // epoch the unit may still hand to writer 1
 
-  assign clk_en = !i_rst_n || (|i_spill_mode) || i_in_valid || busy;
+  assign clk_en = !i_rst_n || (|i_spill_mode) || i_in_valid || busy
+               || (own_epoch_r != i_adm_epoch);
 
   gtm_clk_gate u_clk_gate (
     .i_clk     (i_clk),
@@ -88,12 +96,17 @@ module gtm_spill
   logic                        head_valid;
   logic [CLASS_W-1:0]          head_cls;
   logic [LEN_W-1:0]            head_len;
+  logic                        head_epoch;
+  logic [NUM_CLASSES-1:0][1:0] epoch_held;
   logic                        head_pop;
   logic                        beat_valid;
   logic [DATA_W-1:0]           beat_data;
   logic                        beat_ready;
   logic [NUM_CLASSES-1:0]      class_waiting;
+  // Staging fill level, used only by the status below
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [STAGE_PTR_W-1:0]      free_words;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        stage_busy;
   logic                        stage_room;
 
@@ -108,11 +121,13 @@ module gtm_spill
     .o_head_valid    (head_valid),
     .o_head_cls      (head_cls),
     .o_head_len      (head_len),
+    .o_head_epoch    (head_epoch),
     .i_head_pop      (head_pop),
     .o_beat_valid    (beat_valid),
     .o_beat_data     (beat_data),
     .i_beat_ready    (beat_ready),
     .o_class_waiting (class_waiting),
+    .o_epoch_held    (epoch_held),
     .o_free_words    (free_words),
     .o_busy          (stage_busy)
   );
@@ -127,25 +142,60 @@ module gtm_spill
   logic [NUM_CLASSES-1:0]               inflight;
   logic [NUM_CLASSES-1:0]               outstanding;
   logic [NUM_CLASSES-1:0]               open;
+  // Refill policy status, not used by the hand-over
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0]               refill_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0]  class_room;
   logic [NUM_CLASSES-1:0]               caught_up_r;
-  logic [NUM_CLASSES-1:0]               closing_r;
   logic [NUM_CLASSES-1:0]               read_caught_r;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       caught_up_r   <= '1;
-      closing_r     <= '0;
       read_caught_r <= '1;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         caught_up_r[c]   <= (rpos[c] == pend[c]) && !outstanding[c] && !open[c]
                             && !inflight[c] && !dirty[c];
-        closing_r[c]     <= !refill_held[c]
-                            && ((commit[c].blk - rpos[c].blk) <= BLK_W'(1));
         read_caught_r[c] <= (rpos[c] == commit[c]) && !inflight[c];
       end
+    end
+  end
+
+  assign o_caught_up = caught_up_r;
+
+  // POOL B AVAIL SEEN BY THE UNIT
+  // i_pb_avail shows the unit's own reservations only AVAIL_LAT + 2 cycles
+  // after they are made, so those of the last cycles are taken off here.
+  localparam int OWN_WIN = AVAIL_LAT + 2;
+
+  logic                                 issue;
+  logic                                 drain_resv_valid;
+  logic [7:0]                           drain_resv_cells;
+  logic [OWN_WIN-1:0][7:0]              own_resv_r;
+  logic signed [AVAIL_W+1:0]            avail_wide;
+  logic signed [AVAIL_W-1:0]            avail_comp;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      own_resv_r <= '0;
+    end else begin
+      own_resv_r <= {own_resv_r[OWN_WIN-2:0],
+                     (issue ? 8'(BLOCK_CELLS) : 8'd0)
+                     + (drain_resv_valid ? drain_resv_cells : 8'd0)};
+    end
+  end
+
+  always_comb begin
+    avail_wide = (AVAIL_W+2)'(i_pb_avail);
+    for (int i = 0; i < OWN_WIN; i++) begin
+      avail_wide = avail_wide - (AVAIL_W+2)'(own_resv_r[i]);
+    end
+    if (avail_wide < -(2 ** (AVAIL_W - 1))) begin
+      avail_comp = AVAIL_W'(-(2 ** (AVAIL_W - 1)));
+    end else begin
+      avail_comp = AVAIL_W'(avail_wide);
     end
   end
 
@@ -171,9 +221,11 @@ module gtm_spill
   logic                   drain_valid;
   gtm_beat_t              drain_beat;
   logic                   drain_ready;
-  logic                   drain_resv_valid;
   logic [CLASS_W-1:0]     drain_resv_cls;
-  logic [7:0]             drain_resv_cells;
+  logic [NUM_CLASSES-1:0] bnd_valid;
+  gtm_spill_pos_t [NUM_CLASSES-1:0] bnd_pos;
+  logic [NUM_CLASSES-1:0] bnd_epoch;
+  logic [NUM_CLASSES-1:0] pack_holds;
   gtm_frame_evt_t         seg_drop;
   logic                   seg_drop_ready;
   logic                   pack_busy;
@@ -181,31 +233,34 @@ module gtm_spill
   logic [NUM_CLASSES-1:0][MAP_W-1:0] pack_map;
   logic [NUM_CLASSES-1:0][MAP_W-1:0] pack_prev_map;
 
-  gtm_spill_pack #(
-    .STAGE_PTR_W (STAGE_PTR_W)
-  ) u_pack (
+  gtm_spill_pack u_pack (
     .i_clk              (gclk),
     .i_rst_n            (i_rst_n),
     .i_flush_cycles     (i_cfg.flush_cycles),
     .i_head_valid       (head_valid),
     .i_head_cls         (head_cls),
     .i_head_len         (head_len),
+    .i_head_epoch       (head_epoch),
     .o_head_pop         (head_pop),
     .i_beat_valid       (beat_valid),
     .i_beat_data        (beat_data),
     .o_beat_ready       (beat_ready),
     .i_class_waiting    (class_waiting),
-    .i_free_words       (free_words),
     .i_caught_up        (caught_up_r),
-    .i_closing          (closing_r),
+    .i_own_epoch        (own_epoch_r),
+    .i_pb_epoch         (i_pb_epoch),
     .i_read_caught      (read_caught_r),
     .i_class_room       (class_room),
-    .i_pb_avail         (i_pb_avail),
+    .i_pb_avail         (avail_comp),
     .o_pend             (pend),
     .o_dirty            (dirty),
     .o_wblk             (pack_wblk),
     .o_map              (pack_map),
     .o_prev_map         (pack_prev_map),
+    .o_bnd_valid        (bnd_valid),
+    .o_bnd_pos          (bnd_pos),
+    .o_bnd_epoch        (bnd_epoch),
+    .o_holds            (pack_holds),
     .i_seg_valid        (seg_valid),
     .i_seg_idx          (seg_idx),
     .i_seg_none         (seg_none),
@@ -335,10 +390,34 @@ module gtm_spill
   assign o_hbm_awburst = 2'b01;
   assign o_hbm_wstrb   = '1;
 
+  // REFILL LIMIT OF EACH CLASS
+  // Refill reads stop at the epoch boundary until the pool B list is in the
+  // epoch of the records past it, and a class whose join has been requested
+  // and not yet taken reads nothing, so every burst the unpacker takes is of
+  // the epoch of its class list. The refill engine sees the limit as the
+  // committed pointer, which is a record boundary like the epoch boundary.
+  gtm_spill_pos_t [NUM_CLASSES-1:0] read_limit;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [BLK_W-1:0] ahead;
+      logic             bnd_before;
+      ahead      = commit[c].blk - bnd_pos[c].blk;
+      bnd_before = !ahead[BLK_W-1]
+                   && ((ahead != '0) || (commit[c].lane > bnd_pos[c].lane));
+      if (own_epoch_r[c] != i_pb_epoch[c]) begin
+        read_limit[c] = rpos[c];
+      end else if (bnd_valid[c] && (bnd_epoch[c] != i_pb_epoch[c]) && bnd_before) begin
+        read_limit[c] = bnd_pos[c];
+      end else begin
+        read_limit[c] = commit[c];
+      end
+    end
+  end
+
   // REFILL
   logic                   tag_valid;
   logic [HBM_ID_W-1:0]    tag;
-  logic                   issue;
   gtm_spill_tag_t         issue_info;
   logic                   tag_done;
   logic [CLASS_W-1:0]     tag_done_cls;
@@ -355,7 +434,7 @@ module gtm_spill
     .i_rst_n            (i_rst_n),
     .i_hbm_base         (i_cfg.hbm_base),
     .i_refill_cells     (refill_cells),
-    .i_commit           (commit),
+    .i_commit           (read_limit),
     .i_first_valid      (first_valid),
     .i_first_cls        (first_cls),
     .i_first_seg        (seg_idx),
@@ -380,8 +459,8 @@ module gtm_spill
     .i_arready          (i_hbm_arready),
     .o_arid             (o_hbm_arid),
     .o_araddr           (o_hbm_araddr),
-    .i_pb_avail         (i_pb_avail),
-    .i_pb_class_cells   (i_pb_class_cells),
+    .i_pb_avail         (avail_comp),
+    .i_pb_class_cells   (i_pb_main_cells),
     .i_drain_resv_valid (drain_resv_valid),
     .i_drain_resv_cls   (drain_resv_cls),
     .i_drain_resv_cells (drain_resv_cells),
@@ -590,8 +669,16 @@ module gtm_spill
     end
   end
 
+  // Refill bursts are read only in the epoch of their class list, which is
+  // then the unit's own epoch.
+  always_comb begin
+    o_pb_beat = sel_drain ? drain_beat : unpack_cell;
+    if (!sel_drain) begin
+      o_pb_beat.epoch = own_epoch_r[unpack_cell.cls];
+    end
+  end
+
   assign o_pb_valid   = (sel_drain ? drain_valid : cell_valid) && i_rst_n;
-  assign o_pb_beat    = sel_drain ? drain_beat : unpack_cell;
   assign cell_ready   = !sel_drain && i_pb_ready;
   assign drain_ready  = sel_drain && i_pb_ready;
   assign cell_written = o_pb_valid && i_pb_ready;
@@ -692,6 +779,41 @@ module gtm_spill
   // Forced to its reset value for the whole reset, including its first cycle
   assign o_ret = i_rst_n ? ret_r : '0;
 
+  // JOIN REQUEST (UNGATED)
+  // The unit asks pool B to join a class's side run once it holds no frame of
+  // its own epoch of the class: none in staging or arriving there, none in
+  // the packer or on writer 1 from it, none in the ring before the boundary
+  // and none in a read or the unpacker. It then takes admission's epoch.
+  // The inputs come from gated flops, which hold still while the clock is
+  // off, and the request is on the ungated clock so it is always one cycle.
+  logic [NUM_CLASSES-1:0] ring_own;
+  logic [NUM_CLASSES-1:0] join_req;
+  logic [NUM_CLASSES-1:0] join_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (bnd_valid[c]) begin
+        ring_own[c] = (rpos[c] != bnd_pos[c]) || outstanding[c] || open[c];
+      end else begin
+        ring_own[c] = (rpos[c] != pend[c]) || outstanding[c] || open[c] || inflight[c] || dirty[c];
+      end
+      join_req[c] = (own_epoch_r[c] != i_adm_epoch[c]) && !join_r[c]
+                 && !epoch_held[c][own_epoch_r[c]] && !pack_holds[c] && !ring_own[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_r      <= '0;
+      own_epoch_r <= '0;
+    end else begin
+      join_r      <= join_req;
+      own_epoch_r <= own_epoch_r ^ join_req;
+    end
+  end
+
+  assign o_pb_join = join_r;
+
   // EVENTS (UNGATED)
   gtm_spill_evt_t evt;
 
@@ -733,6 +855,21 @@ module gtm_spill
     seg_consumed && seg_passed && seg_passed_cls == tag_done_cls |-> seg_consumed_idx == seg_passed_idx);
   a_bid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_hbm_bvalid |-> i_hbm_bid == '0);
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_join_checks
+    a_join_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pb_join[c] |=> !o_pb_join[c])
+    else $error("gtm_spill: join request of class %0d longer than one cycle", c);
+    a_join_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pb_join[c] |-> own_epoch_r[c] == i_adm_epoch[c] && own_epoch_r[c] != i_pb_epoch[c])
+    else $error("gtm_spill: join of class %0d requested without a hand-over", c);
+    a_one_handover: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_epoch_r[c] == i_adm_epoch[c] || own_epoch_r[c] == i_pb_epoch[c])
+    else $error("gtm_spill: class %0d has three epochs live", c);
+    a_wr1_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pb_valid && o_pb_beat.sof && o_pb_beat.cls == CLASS_W'(c) |-> o_pb_beat.epoch == i_pb_epoch[c])
+    else $error("gtm_spill: writer-1 frame of class %0d outside the epoch of its class list", c);
+  end
 `endif
 
 endmodule

@@ -2,9 +2,7 @@
 module gtm_spill_pack
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
-#(
-  parameter int STAGE_PTR_W = 9
-) (
+(
   input  logic                                    i_clk,
   input  logic                                    i_rst_n,
   input  logic [FLUSH_W-1:0]                      i_flush_cycles,
@@ -13,16 +11,17 @@ module gtm_spill_pack
   input  logic                                    i_head_valid,
   input  logic [CLASS_W-1:0]                      i_head_cls,
   input  logic [LEN_W-1:0]                        i_head_len,
+  input  logic                                    i_head_epoch,
   output logic                                    o_head_pop,
   input  logic                                    i_beat_valid,
   input  logic [DATA_W-1:0]                       i_beat_data,
   output logic                                    o_beat_ready,
   input  logic [NUM_CLASSES-1:0]                  i_class_waiting,
-  input  logic [STAGE_PTR_W-1:0]                  i_free_words,
 
   // RING STATE OF EACH CLASS
   input  logic [NUM_CLASSES-1:0]                  i_caught_up,
-  input  logic [NUM_CLASSES-1:0]                  i_closing,
+  input  logic [NUM_CLASSES-1:0]                  i_own_epoch,   // epoch the unit may hand to writer 1
+  input  logic [NUM_CLASSES-1:0]                  i_pb_epoch,    // epoch of the pool B class list
   input  logic [NUM_CLASSES-1:0]                  i_read_caught,  // every committed lane read
   input  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]     i_class_room,   // signed
   input  logic signed [AVAIL_W-1:0]               i_pb_avail,
@@ -31,6 +30,10 @@ module gtm_spill_pack
   output logic [NUM_CLASSES-1:0][BLK_W-1:0]       o_wblk,
   output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_map,       // record starts of the current block
   output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_prev_map,
+  output logic [NUM_CLASSES-1:0]                  o_bnd_valid,  // epoch boundary of the class
+  output gtm_spill_pos_t [NUM_CLASSES-1:0]        o_bnd_pos,
+  output logic [NUM_CLASSES-1:0]                  o_bnd_epoch,  // epoch of the records past it
+  output logic [NUM_CLASSES-1:0]                  o_holds,      // a frame of the class is in hand
 
   // SEGMENTS
   input  logic                                    i_seg_valid,
@@ -105,15 +108,18 @@ module gtm_spill_pack
   logic [7:0]              ctx_idx_r;     // group or beat index
   logic [REC_LANES_W-1:0]  ctx_left_r;    // lanes of the record not yet placed
   logic [LANE_BITS-1:0]    carry_r;       // lane 7 of the previous beat, or the record header
-  logic [15:0]             hold_cnt_r;
-  logic [NUM_CLASSES-1:0]  catching_r;    // waited or drained since the last packed frame
+  logic                    ctx_epoch_r;
+
+  // EPOCH BOUNDARIES
+  logic [NUM_CLASSES-1:0]  bnd_valid_r;
+  gtm_spill_pos_t [NUM_CLASSES-1:0] bnd_pos_r;
+  logic [NUM_CLASSES-1:0]  bnd_epoch_r;
 
   // DISPATCH DECISION
   logic [REC_LANES_W-1:0]  head_lanes;
   logic [7:0]              head_beats;
   logic                    head_active;   // the class is being packed right now
   logic                    drain_ok;
-  logic                    hold;
   logic                    need_seg;
   logic                    slot_free;
   logic                    dispatch;
@@ -126,15 +132,15 @@ module gtm_spill_pack
   assign head_beats  = len_beats(i_head_len);
   assign head_active = ctx_valid_r && (ctx_act_r == ACT_PACK) && (ctx_cls_r == i_head_cls);
 
+  // A frame drains through only in the epoch of the pool B class list. The
+  // avail test also leaves room for a refill read issued in the same cycle,
+  // which it cannot see.
   always_comb begin
     drain_ok = i_caught_up[i_head_cls] && !head_active && !dirty_r[i_head_cls]
                && !emit_busy_r[i_head_cls]
+               && (i_head_epoch == i_pb_epoch[i_head_cls])
                && ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats}))
-               && (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK)));
-    hold     = !drain_ok
-               && ((i_closing[i_head_cls] && !i_caught_up[i_head_cls]) || catching_r[i_head_cls])
-               && (hold_cnt_r < 16'(HOLD_CYCLES))
-               && (i_free_words >= STAGE_PTR_W'(HOLD_FREE_WORDS));
+               && (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK + BLOCK_CELLS)));
     need_seg = !cur_seg_r[i_head_cls]
                || (SEG_LEFT_W'(head_lanes) > segleft_r[i_head_cls]);
     dispatch_act = ACT_PACK;
@@ -146,7 +152,7 @@ module gtm_spill_pack
   end
 
   assign slot_free = !ctx_valid_r || (stream_done && !flush_want_any);
-  assign dispatch  = i_head_valid && slot_free && !flush_now && !hold
+  assign dispatch  = i_head_valid && slot_free && !flush_now
                      && !((dispatch_act == ACT_PACK) && need_seg && !i_seg_valid)
                      && !((dispatch_act == ACT_DROP) && !i_drop_ready);
   assign o_head_pop = dispatch;
@@ -283,6 +289,7 @@ module gtm_spill_pack
     o_drain_beat.eof    = last_beat;
     o_drain_beat.cls    = ctx_cls_r;
     o_drain_beat.nbytes = last_beat ? NBYTES_W'(ctx_len_r - LEN_W'(1)) : '1;
+    o_drain_beat.epoch  = ctx_epoch_r;
     o_drain_beat.data   = i_beat_data;
   end
 
@@ -292,17 +299,13 @@ module gtm_spill_pack
   // FLUSH
   logic [NUM_CLASSES-1:0]  flush_want;
   logic [CLASS_W-1:0]      flush_cls;
-  logic                    held;
-
-  assign held = i_head_valid && !ctx_valid_r && hold;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       flush_want[c] = dirty_r[c] && !emit_busy_r[c]
                       && !(ctx_valid_r && ctx_cls_r == CLASS_W'(c))
                       && ((idle_r[c] >= i_flush_cycles)
-                          || (i_read_caught[c]
-                              && (!i_class_waiting[c] || (held && i_head_cls == CLASS_W'(c)))));
+                          || (i_read_caught[c] && !i_class_waiting[c]));
     end
     flush_cls = '0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
@@ -382,13 +385,13 @@ module gtm_spill_pack
       ctx_beats_r <= '0;
       ctx_idx_r   <= '0;
       ctx_left_r  <= '0;
-      hold_cnt_r  <= '0;
-      catching_r  <= '0;
+      ctx_epoch_r <= 1'b0;
     end else begin
       if (dispatch) begin
         ctx_valid_r <= 1'b1;
         ctx_act_r   <= dispatch_act;
         ctx_cls_r   <= i_head_cls;
+        ctx_epoch_r <= i_head_epoch;
         ctx_len_r   <= i_head_len;
         ctx_beats_r <= head_beats;
         ctx_idx_r   <= '0;
@@ -401,21 +404,41 @@ module gtm_spill_pack
       end else if (drain_go || drop_go) begin
         ctx_idx_r <= ctx_idx_r + 8'd1;
       end
-      if (dispatch) begin
-        hold_cnt_r <= '0;
-      end else if (held) begin
-        hold_cnt_r <= hold_cnt_r + 16'd1;
-      end
+    end
+  end
 
-      // Once a class waits to catch up it keeps waiting, also while later
-      // commits open a gap to its read position again, and after it caught up
-      // it waits for pool B room instead of going back to its ring. Both end
-      // when a frame of the class is packed.
-      if (dispatch) begin
-        catching_r[i_head_cls] <= (dispatch_act == ACT_DRAIN);
-      end else if (held) begin
-        catching_r[i_head_cls] <= 1'b1;
+  // EPOCH BOUNDARY
+  // Set where the first record whose epoch differs from the unit's own epoch
+  // of the class starts, and retired once the pool B list is in that epoch.
+  // A record carries no epoch, so this is the only place the ring keeps it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bnd_valid_r <= '0;
+      bnd_epoch_r <= '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        bnd_pos_r[c] <= POS_START;
       end
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (bnd_valid_r[c] && (i_pb_epoch[c] == bnd_epoch_r[c])) begin
+          bnd_valid_r[c] <= 1'b0;
+        end
+      end
+      if (pack_go && (ctx_idx_r == '0) && !bnd_valid_r[cls] && (ctx_epoch_r != i_own_epoch[cls])) begin
+        bnd_valid_r[cls] <= 1'b1;
+        bnd_pos_r[cls]   <= o_pend[cls];
+        bnd_epoch_r[cls] <= ctx_epoch_r;
+      end
+    end
+  end
+
+  assign o_bnd_valid = bnd_valid_r;
+  assign o_bnd_pos   = bnd_pos_r;
+  assign o_bnd_epoch = bnd_epoch_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_holds[c] = ctx_valid_r && (ctx_cls_r == CLASS_W'(c));
     end
   end
 
@@ -566,6 +589,12 @@ module gtm_spill_pack
     o_emit_valid |-> !emit_busy_r[o_emit.cls]);
   a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_seg_take |-> i_seg_valid);
+  a_drain_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain_valid && o_drain_beat.sof |-> ctx_epoch_r == i_pb_epoch[ctx_cls_r])
+  else $error("gtm_spill_pack: drain-through frame outside the epoch of its class list");
+  a_bnd_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pack_go && (ctx_idx_r == '0) && bnd_valid_r[cls] |-> ctx_epoch_r == bnd_epoch_r[cls])
+  else $error("gtm_spill_pack: a third epoch behind the boundary of class %0d", cls);
   a_segleft: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dispatch && dispatch_act == ACT_PACK && !need_seg
     |-> segleft_r[i_head_cls] >= SEG_LEFT_W'(head_lanes));

@@ -18,8 +18,6 @@ package gtm_spill_pkg;
   localparam int BLOCK_CELLS = 8;  // most cells one block can complete
   localparam int GUARANTEE_CELLS = MAX_FRAME_CELLS + BLOCK_CELLS;
   localparam int AVAIL_SLACK = 4;  // covers AVAIL_LAT
-  localparam int HOLD_CYCLES = 1024;
-  localparam int HOLD_FREE_WORDS = 160;
   localparam int FAIL_ENTRIES = 4;
 
   // Position in a class's ring: block number and lane 1 to 31

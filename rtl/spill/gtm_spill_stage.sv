@@ -20,6 +20,7 @@ module gtm_spill_stage
   output logic                                 o_head_valid,
   output logic [CLASS_W-1:0]                   o_head_cls,
   output logic [LEN_W-1:0]                     o_head_len,
+  output logic                                 o_head_epoch,
   input  logic                                 i_head_pop,
 
   // BEATS OF POPPED FRAMES, IN ORDER
@@ -29,12 +30,13 @@ module gtm_spill_stage
 
   // STATUS
   output logic [NUM_CLASSES-1:0]               o_class_waiting,
+  output logic [NUM_CLASSES-1:0][1:0]          o_epoch_held,  // a frame of the class and epoch is here or arriving
   output logic [PTR_W-1:0]                     o_free_words,
   output logic                                 o_busy
 );
 
   localparam int ADDR_W = $clog2(WORDS);
-  localparam int DESC_W = CLASS_W + LEN_W;
+  localparam int DESC_W = 1 + CLASS_W + LEN_W;
   localparam int FCNT_W = $clog2(DESC_DEPTH + 1);
   localparam int OUT_DEPTH = 2;
 
@@ -113,7 +115,7 @@ module gtm_spill_stage
     .i_rst_n      (i_rst_n),
     .i_push_valid (good_eof),
     .o_push_ready (desc_push_ready),
-    .i_push_data  ({i_in_beat.cls, frame_len}),
+    .i_push_data  ({i_in_beat.epoch, i_in_beat.cls, frame_len}),
     .o_pop_valid  (o_head_valid),
     .i_pop_ready  (i_head_pop),
     .o_pop_data   (desc_pop_data),
@@ -121,26 +123,49 @@ module gtm_spill_stage
   );
 
   assign o_head_cls = desc_pop_data[LEN_W+:CLASS_W];
-  assign o_head_len = desc_pop_data[LEN_W-1:0];
+  assign o_head_len   = desc_pop_data[LEN_W-1:0];
+  assign o_head_epoch = desc_pop_data[LEN_W+CLASS_W];
 
-  // Frames waiting per class
-  logic [NUM_CLASSES-1:0][FCNT_W-1:0] class_frames_r;
+  // Frames waiting per class and epoch, and the frame being received
+  logic [NUM_CLASSES-1:0][1:0][FCNT_W-1:0] class_frames_r;
+  logic                                    in_open_r;
+  logic [CLASS_W-1:0]                      in_cls_r;
+  logic                                    in_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       class_frames_r <= '0;
+      in_open_r      <= 1'b0;
+      in_cls_r       <= '0;
+      in_epoch_r     <= 1'b0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        class_frames_r[c] <= class_frames_r[c]
-                             + FCNT_W'(good_eof && (i_in_beat.cls == CLASS_W'(c)))
-                             - FCNT_W'(i_head_pop && o_head_valid && (o_head_cls == CLASS_W'(c)));
+        for (int e = 0; e < 2; e++) begin
+          class_frames_r[c][e] <= class_frames_r[c][e]
+            + FCNT_W'(good_eof && (i_in_beat.cls == CLASS_W'(c)) && (i_in_beat.epoch == e[0]))
+            - FCNT_W'(i_head_pop && o_head_valid && (o_head_cls == CLASS_W'(c))
+                      && (o_head_epoch == e[0]));
+        end
+      end
+      if (i_in_valid) begin
+        in_open_r <= !i_in_beat.eof;
+        if (i_in_beat.sof) begin
+          in_cls_r   <= i_in_beat.cls;
+          in_epoch_r <= i_in_beat.epoch;
+        end
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_class_waiting[c] = (class_frames_r[c] != '0);
+      o_class_waiting[c] = (class_frames_r[c][0] != '0) || (class_frames_r[c][1] != '0);
+      for (int e = 0; e < 2; e++) begin
+        o_epoch_held[c][e] = (class_frames_r[c][e] != '0)
+          || (in_open_r && (in_cls_r == CLASS_W'(c)) && (in_epoch_r == e[0]))
+          || (i_in_valid && i_in_beat.sof && (i_in_beat.cls == CLASS_W'(c))
+              && (i_in_beat.epoch == e[0]));
+      end
     end
   end
 

@@ -99,6 +99,11 @@ module gtm_top
   logic [NUM_CLASSES-1:0]                 l2s_xoff;
   logic [NUM_CLASSES-1:0]                 s2l_xoff;
   logic [NUM_CLASSES-1:0]                 spill_mode;
+  logic [NUM_CLASSES-1:0]                 spill_epoch;
+  logic [NUM_CLASSES-1:0]                 spill_caught;
+  logic [NUM_CLASSES-1:0]                 pb_epoch;
+  logic [NUM_CLASSES-1:0]                 pb_join;
+  logic [NUM_CLASSES-1:0]                 l2s_spill_epoch_unused;
   logic [NUM_CLASSES-1:0]                 l2s_spill_mode_unused;
   logic                                   l2s_spill_valid_unused;
   gtm_beat_t                              l2s_spill_beat_unused;
@@ -124,10 +129,13 @@ module gtm_top
   logic                                   pa_rd_valid;
   gtm_beat_t                              pa_rd_beat;
   logic                                   pa_wr1_ready_unused;
+  logic [NUM_CLASSES-1:0]                 pa_epoch_unused;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pa_main_cells_unused;
   gtm_frame_evt_t                         pa_wr1_append_unused;
   logic [NUM_CLASSES-1:0]                 pb_class_ready;
   logic [NUM_CLASSES-1:0][LEN_W-1:0]      pb_head_bytes;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_class_cells;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_main_cells;
   logic [CELL_CNT_W-1:0]                  pb_free;
   logic signed [AVAIL_W-1:0]              pb_avail;
   logic                                   pb_deq_valid;
@@ -276,6 +284,9 @@ module gtm_top
     .i_spill_room       (1'b0),
     .i_spill_ret        ('0),
     .o_spill_mode       (l2s_spill_mode_unused),
+    .o_spill_epoch      (l2s_spill_epoch_unused),
+    .i_spill_caught     ('0),
+    .i_pool_epoch       ('0),
     .i_deq              (stx_charge),
     .o_xoff             (l2s_xoff),
     .o_use              (l2s_use),
@@ -296,6 +307,8 @@ module gtm_top
     .o_wr1_ready   (pa_wr1_ready_unused),
     .i_wr1_beat    ('0),
     .o_wr1_append  (pa_wr1_append_unused),
+    .i_join        ('0),
+    .o_epoch       (pa_epoch_unused),
     .i_deq_valid   (pa_deq_valid),
     .i_deq_class   (pa_deq_class),
     .o_deq_ready   (pa_deq_ready),
@@ -305,6 +318,7 @@ module gtm_top
     .o_class_ready (pa_class_ready),
     .o_head_bytes  (pa_head_bytes),
     .o_class_cells (pa_class_cells),
+    .o_main_cells  (pa_main_cells_unused),
     .o_free_cells  (pa_free),
     .i_ext_resv    ('0),
     .o_avail_cells (pa_avail)
@@ -350,6 +364,9 @@ module gtm_top
     .i_spill_room       (spill_room),
     .i_spill_ret        (spill_ret),
     .o_spill_mode       (spill_mode),
+    .o_spill_epoch      (spill_epoch),
+    .i_spill_caught     (spill_caught),
+    .i_pool_epoch       (pb_epoch),
     .i_deq              (ltx_charge),
     .o_xoff             (s2l_xoff),
     .o_use              (s2l_use),
@@ -370,6 +387,8 @@ module gtm_top
     .o_wr1_ready   (pb_wr1_ready),
     .i_wr1_beat    (pb_wr1_beat),
     .o_wr1_append  (pb_wr1_append),
+    .i_join        (pb_join),
+    .o_epoch       (pb_epoch),
     .i_deq_valid   (pb_deq_valid),
     .i_deq_class   (pb_deq_class),
     .o_deq_ready   (pb_deq_ready),
@@ -379,6 +398,7 @@ module gtm_top
     .o_class_ready (pb_class_ready),
     .o_head_bytes  (pb_head_bytes),
     .o_class_cells (pb_class_cells),
+    .o_main_cells  (pb_main_cells),
     .o_free_cells  (pb_free),
     .i_ext_resv    (pb_refill_resv),
     .o_avail_cells (pb_avail)
@@ -398,8 +418,12 @@ module gtm_top
     .o_pb_beat        (pb_wr1_beat),
     .i_pb_append      (pb_wr1_append),
     .i_pb_avail       (pb_avail),
-    .i_pb_class_cells (pb_class_cells),
+    .i_pb_main_cells  (pb_main_cells),
     .o_pb_resv        (pb_refill_resv),
+    .o_caught_up      (spill_caught),
+    .i_adm_epoch      (spill_epoch),
+    .i_pb_epoch       (pb_epoch),
+    .o_pb_join        (pb_join),
     .o_hbm_awvalid    (o_hbm_awvalid),
     .i_hbm_awready    (i_hbm_awready),
     .o_hbm_awid       (o_hbm_awid),

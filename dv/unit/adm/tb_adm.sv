@@ -51,6 +51,7 @@ module tb_adm;
       "headroom":   ENV.t_headroom(); \
       "spill_set":  ENV.t_spill_set(); \
       "spill_exit": ENV.t_spill_exit(); \
+      "handover":   ENV.t_handover(); \
       "latency":    ENV.t_latency(); \
       "reset":      ENV.t_reset(); \
       "random":     ENV.t_random(frames); \

@@ -62,6 +62,9 @@ module tb_adm_env
   logic                                   spill_room;
   gtm_charge_ret_t                        spill_ret;
   logic [NUM_CLASSES-1:0]                 spill_mode;
+  logic [NUM_CLASSES-1:0]                 spill_epoch;
+  logic [NUM_CLASSES-1:0]                 spill_caught;
+  logic [NUM_CLASSES-1:0]                 pool_epoch;
   gtm_frame_evt_t                         deq;
   logic [NUM_CLASSES-1:0]                 xoff;
   logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] use_cnt;
@@ -87,6 +90,9 @@ module tb_adm_env
     .i_spill_room       (spill_room),
     .i_spill_ret        (spill_ret),
     .o_spill_mode       (spill_mode),
+    .o_spill_epoch      (spill_epoch),
+    .i_spill_caught     (spill_caught),
+    .i_pool_epoch       (pool_epoch),
     .i_deq              (deq),
     .o_xoff             (xoff),
     .o_use              (use_cnt),
@@ -108,6 +114,8 @@ module tb_adm_env
   bit     ret_on_sof[NUM_CLASSES];      // release one held return with the next SOF
   int     ret_release = -1;             // release one held return of this class now
   int     room_force = -1;              // -1: from the staging model
+  bit     caught_drv[NUM_CLASSES];      // ring caught up, as the spill unit shows it
+  int     join_lag = -1;                // pool epoch follows ours this many cycles late, -1: held
   bit     check_en = 1'b1;
   bit     verbose = 1'b0;
   int     errors = 0;
@@ -122,6 +130,7 @@ module tb_adm_env
   int     n_frames_sent = 0;
   int     n_spill_exit = 0;
   int     n_exit_blocked = 0;               // exit held by a SOF in the same cycle
+  int     n_hand[NUM_CLASSES];
   int     n_xoff_rise[NUM_CLASSES];
   int     n_xoff_fall[NUM_CLASSES];
   longint xoff_rise_cycle[NUM_CLASSES];
@@ -146,6 +155,12 @@ module tb_adm_env
   bit     xoff_m[NUM_CLASSES];
   bit     over_m[NUM_CLASSES];
   bit     spill_m[NUM_CLASSES];
+  bit     ep_m[NUM_CLASSES];
+  bit     m_ep;                         // epoch of the open frame
+  bit     ep_hist[HIST][NUM_CLASSES];
+  bit     pool_ep_hist[HIST][NUM_CLASSES];
+  bit     caught_hist[HIST][NUM_CLASSES];
+  bit     hand_hist[HIST];
   longint ring_m[NUM_CLASSES];
   bit     m_open;                       // model frame state before this beat
   int     m_cls;
@@ -254,6 +269,7 @@ module tb_adm_env
       use_m[c] = 0;
       xoff_m[c] = 1'b0;
       spill_m[c] = 1'b0;
+      ep_m[c] = 1'b0;
       ring_m[c] = 0;
       class_cells[c] = 0;
       pool_q[c].delete();
@@ -262,7 +278,12 @@ module tb_adm_env
     for (int i = 0; i < HIST; i++) begin
       hist_total[i] = 0;
       pool_beat_hist[i] = 1'b0;
-      for (int c = 0; c < NUM_CLASSES; c++) hist_use[i][c] = 0;
+      hand_hist[i] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hist_use[i][c] = 0;
+        ep_hist[i][c] = 1'b0;
+        pool_ep_hist[i][c] = 1'b0;
+      end
     end
     for (int i = 0; i < 2; i++) begin
       spill_chg_v[i] = 1'b0;
@@ -295,6 +316,8 @@ module tb_adm_env
       n_spilled[c] = 0;
       n_xoff_rise[c] = 0;
       n_xoff_fall[c] = 0;
+      n_hand[c] = 0;
+      caught_drv[c] = 1'b0;
     end
     for (int i = 0; i < HIST; i++) begin
       avail_hist[i] = 0;
@@ -429,8 +452,13 @@ module tb_adm_env
         fail($sformatf("spill mode %b differs from the model %b%b%b%b%b%b%b%b ring %0d", spill_mode,
                        spill_m[7], spill_m[6], spill_m[5], spill_m[4], spill_m[3], spill_m[2],
                        spill_m[1], spill_m[0], ring_m[2]));
-      if (!DEEP && (spill_mode !== '0 || spill_valid !== 1'b0))
+      if (!DEEP && (spill_mode !== '0 || spill_valid !== 1'b0 || spill_epoch !== '0))
         fail("spill path active in the shallow unit");
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (DEEP && spill_epoch[c] !== ep_hist[int'((cycle - 1) % HIST)][c])
+          fail($sformatf("epoch of class %0d is %0b, expected %0b", c, spill_epoch[c],
+                         ep_hist[int'((cycle - 1) % HIST)][c]));
+      end
     end
 
     // XOFF edges at the port
@@ -537,6 +565,7 @@ module tb_adm_env
       b.cls = CLASS_W'(cur.cls);
       b.nbytes = b.eof ? NBYTES_W'((cur.len - 1) % 64) : NBYTES_W'(63);
       b.err = b.eof && cur.err;
+      b.epoch = 1'b0;
       b.data = {$urandom(), $urandom(), $urandom(), $urandom(), 384'(frame_id), 32'(cur_beat)};
       cur_beat++;
       if (b.eof) begin
@@ -623,6 +652,15 @@ module tb_adm_env
       full_hist[idx][c] = (class_cells[c] >= int'(scfg.spill_cells[c]));
     end
     reserve_hist[idx] = int'(scfg.reserve_cells);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      bit pe;
+      pe = (join_lag < 0) ? pool_ep_hist[int'((cycle - 1) % HIST)][c]
+                          : ep_hist[int'((cycle - join_lag) % HIST)][c];
+      pool_ep_hist[idx][c] = pe;
+      caught_hist[idx][c] = caught_drv[c];
+      spill_caught[c] <= caught_drv[c];
+      pool_epoch[c] <= pe;
+    end
     begin
       bit rm;
       rm = (room_force < 0) ? ((STAGE_BEATS - stage_beats) >= MAX_FRAME_CELLS + 4)
@@ -638,6 +676,9 @@ module tb_adm_env
       bit  room;
       bit  pool_room;
       bit  pool_low;
+      bit  set_fires;
+      bit  hand_ok;
+      bit  hand_now;
       int  eff;
       int  recent;
       int  c;
@@ -648,21 +689,29 @@ module tb_adm_env
         if (ring_m[k] < 0) fail("model ring charge below zero");
       end
       recent = 0;
-      for (int k = 2; k <= 5; k++) recent += int'(pool_beat_hist[int'((cycle - k) % HIST)]);
+      for (int k = 2; k <= 5; k++) begin
+        recent += int'(pool_beat_hist[int'((cycle - k) % HIST)]);
+        recent += int'(hand_hist[int'((cycle - k) % HIST)]);
+      end
       // avail driven in cycle t-2 is the value registered at the pool port then
       eff = avail_drv[int'((cycle - 2) % HIST)] - recent - 1;
       pool_room = (eff >= MAX_FRAME_CELLS);
       pool_low = (eff < MAX_FRAME_CELLS) || (eff < reserve_hist[int'((cycle - 1) % HIST)]);
       tgt = 0;
       c = int'(b.cls);
+      hand_now = 1'b0;
       if (b_valid && b.sof) begin
-        to_spill = DEEP && (spill_m[c] || (scfg.enable
-                   && (full_hist[int'((cycle - 1) % HIST)][c] || pool_low)));
+        set_fires = scfg.enable && (full_hist[int'((cycle - 1) % HIST)][c] || pool_low);
+        hand_ok = spill_m[c] && caught_hist[int'((cycle - 1) % HIST)][c] && !set_fires
+                  && (eff >= MAX_FRAME_CELLS + 1)
+                  && (pool_ep_hist[int'((cycle - 1) % HIST)][c] == ep_m[c]);
+        to_spill = DEEP && ((spill_m[c] && !hand_ok) || set_fires);
         room = to_spill ? room_hist[int'((cycle - 1) % HIST)] : pool_room;
         if (!cfg.lossless[c] && (over_m[c] || !room)) tgt = 3;
         else if (cfg.lossless[c] && !room) tgt = 4;
         else if (to_spill) tgt = 2;
         else tgt = 1;
+        hand_now = DEEP && hand_ok && (tgt == 1);
       end else if (b_valid && m_open) begin
         tgt = m_tgt;
         c = m_cls;
@@ -679,6 +728,10 @@ module tb_adm_env
           if (sof_k && spill_m[k] && ring_m[k] == 0 && !open_k && !pend_k) n_exit_blocked++;
           if (sof_k) begin
             spill_m[k] = 1'b1;
+          end else if (hand_now && int'(b.cls) == k) begin
+            spill_m[k] = 1'b0;
+            ep_m[k] = !ep_m[k];
+            n_hand[k]++;
           end else if (spill_m[k] && ring_m[k] == 0 && !open_k && !pend_k) begin
             spill_m[k] = 1'b0;
             n_spill_exit++;
@@ -698,15 +751,19 @@ module tb_adm_env
       ret_chg[0] = longint'(r.charge);
       // frame state and output prediction
       pool_beat_hist[idx] = (tgt == 1);
+      hand_hist[idx] = hand_now;
+      for (int k = 0; k < NUM_CLASSES; k++) ep_hist[idx][k] = ep_m[k];
       spill_beat_prev = b_valid && (tgt == 2);
       spill_beat_prev_cls = c;
       if (b_valid && tgt != 0) begin
         int beats_before;
         beats_before = b.sof ? 0 : m_beats;
+        if (b.sof) m_ep = DEEP && ep_m[c];
         if (tgt == 1 || tgt == 2) begin
           pred_out[0].pool = (tgt == 1);
           pred_out[0].spill = (tgt == 2);
           pred_out[0].beat = b;
+          pred_out[0].beat.epoch = m_ep;
         end
         m_open = !b.eof;
         m_beats = beats_before + 1;

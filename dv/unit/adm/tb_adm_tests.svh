@@ -414,6 +414,81 @@
     end
   endtask
 
+  // HAND-OVER
+  task automatic t_handover();
+    base_cfg(50000000);
+    cfg.lossless = 8'hFF;
+    scfg.enable = 1'b1;
+    settle_cfg();
+    ret_hold[3] = 1'b1;
+
+    // enter spill mode, ring not caught up
+    scfg.spill_cells[3] = '0;
+    wait_cycles(2);
+    send(3, 300, 1'b0, 0);
+    wait_idle();
+    scfg.spill_cells[3] = '1;
+    wait_cycles(5);
+    if (!spill_mode[3]) fail("hand-over: class not spilling");
+    send(3, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 0) fail("hand-over: taken before the ring caught up");
+
+    // caught up: the next SOF hands the class over with the new epoch
+    caught_drv[3] = 1'b1;
+    wait_cycles(3);
+    send(3, 700, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 1 || spill_mode[3] || !spill_epoch[3])
+      fail($sformatf("hand-over: %0d hand-overs, spill %0b, epoch %0b", n_hand[3], spill_mode[3],
+                     spill_epoch[3]));
+
+    // re-entry before the join, then no second hand-over until the pool joins
+    scfg.spill_cells[3] = '0;
+    wait_cycles(2);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    scfg.spill_cells[3] = '1;
+    wait_cycles(5);
+    send(3, 100, 1'b0, 0);
+    send(3, 1500, 1'b0, 2);
+    wait_idle();
+    if (n_hand[3] != 1 || !spill_mode[3])
+      fail("hand-over: second hand-over before the previous join");
+    join_lag = 3;
+    wait_cycles(6);
+    send(3, 64, 1'b0, 0);
+    send(3, 64, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 2 || spill_mode[3] || spill_epoch[3])
+      fail($sformatf("hand-over: %0d hand-overs after the join, spill %0b, epoch %0b", n_hand[3],
+                     spill_mode[3], spill_epoch[3]));
+
+    // no hand-over while the pool cannot take the frame and its join cell
+    scfg.spill_cells[3] = '0;
+    wait_cycles(2);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    scfg.spill_cells[3] = '1;
+    ext_resv = pool_size - (MAX_FRAME_CELLS + 1) - 1;
+    wait_cycles(8);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 2) fail("hand-over: taken without room for the join cell");
+    ext_resv = 0;
+    wait_cycles(8);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 3) fail("hand-over: not taken with room");
+    $display("hand-over: %0d hand-overs of class 3", n_hand[3]);
+
+    caught_drv[3] = 1'b0;
+    join_lag = -1;
+    ret_hold[3] = 1'b0;
+    for (int i = 0; i < 8; i++) release_ret(3);
+    drain();
+  endtask
+
   task automatic release_ret(int c);
     tick();
     ret_release = c;
@@ -523,6 +598,8 @@
         default: len = 60 + $urandom_range(9152);
       endcase
       send($urandom_range(7), len, ($urandom_range(99) < 3), ($urandom_range(3) == 0) ? $urandom_range(20) : 0);
+      if (DEEP && $urandom_range(7) == 0) caught_drv[$urandom_range(7)] = ($urandom_range(2) != 0);
+      if (DEEP && $urandom_range(200) == 0) join_lag = ($urandom_range(3) == 0) ? -1 : 2 + $urandom_range(20);
       if ($urandom_range(50) == 0) begin
         wait_idle();
         for (int c = 0; c < NUM_CLASSES; c++) deq_en[c] = ($urandom_range(2) != 0);
@@ -532,6 +609,8 @@
     end
     wait_idle();
     room_force = -1;
+    for (int c = 0; c < NUM_CLASSES; c++) caught_drv[c] = 1'b0;
+    join_lag = -1;
     drain();
     pool_size = POOL_CELLS - NUM_CLASSES;
     begin
@@ -547,7 +626,7 @@
       $display("random: accepted %0d, lossy drops %0d, overruns %0d, spilled %0d, XOFF edges %0d",
                sum[0], sum[1], sum[2], sum[3], sum[4]);
       if (DEEP)
-        $display("random: %0d spill exits, %0d exits held by a SOF in the same cycle",
-                 n_spill_exit, n_exit_blocked);
+        $display("random: %0d spill exits, %0d exits held by a SOF in the same cycle, %0d hand-overs",
+                 n_spill_exit, n_exit_blocked, n_hand.sum());
     end
   endtask

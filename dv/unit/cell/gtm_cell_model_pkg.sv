@@ -32,6 +32,7 @@ package gtm_cell_model_pkg;
     beat.cls    = CLASS_W'(frame.cls);
     beat.nbytes = beat.eof ? NBYTES_W'(frame.last_nbytes) : NBYTES_W'(BEAT_BYTES - 1);
     beat.err    = beat.eof && frame.err;
+    beat.epoch  = 1'b0;
     beat.data   = beat_data(frame.id, index);
     return beat;
   endfunction
@@ -66,9 +67,12 @@ package gtm_cell_model_pkg;
     int cells_read;
     int wr1_appended;
 
-    function new(int num_cells, int frame_cells);
+    int tails;  // pre-allocated tail cells, side tails included in pool B
+
+    function new(int num_cells, int frame_cells, int tails = NUM_CLASSES);
       this.num_cells   = num_cells;
       this.frame_cells = frame_cells;
+      this.tails       = tails;
       reset();
     endfunction
 
@@ -192,7 +196,7 @@ package gtm_cell_model_pkg;
     function int free_cells();
       int total = 0;
       foreach (held[c]) total += held[c];
-      return num_cells - NUM_CLASSES - total;
+      return num_cells - tails - total;
     endfunction
 
     function int ingress_resv();

@@ -7,7 +7,7 @@ module tb_cell;
   localparam int POOL_A = 0;
   localparam int POOL_B = 1;
   localparam int POOL_S = 2;
-  localparam int SMALL_CELLS = 32;
+  localparam int SMALL_CELLS = 64;  // pool B keeps 16 tail cells
   localparam int SMALL_FRAME_CELLS = 6;
 
   // CLOCK AND RESET
@@ -57,6 +57,8 @@ module tb_cell;
       .o_wr1_ready   (wr1_ready_p[k]),
       .i_wr1_beat    (wr1_beat),
       .o_wr1_append  (wr1_append_p[k]),
+      .i_join        ('0),
+      .o_epoch       (),
       .i_deq_valid   (deq_valid && pool == k),
       .i_deq_class   (deq_class),
       .o_deq_ready   (deq_ready_p[k]),
@@ -66,6 +68,7 @@ module tb_cell;
       .o_class_ready (class_ready_p[k]),
       .o_head_bytes  (head_bytes_p[k]),
       .o_class_cells (class_cells_p[k]),
+      .o_main_cells  (),
       .o_free_cells  (free_cells_p[k]),
       .i_ext_resv    (ext_resv),
       .o_avail_cells (avail_p[k])
@@ -250,7 +253,7 @@ module tb_cell;
     wr1_valid       = 1'b0;
     deq_valid       = 1'b0;
     ext_resv        = '0;
-    avail_hist      = '{default: num_cells - NUM_CLASSES};
+    avail_hist      = '{default: model.free_cells()};
   endfunction
 
   // ONE CYCLE
@@ -357,9 +360,14 @@ module tb_cell;
         end
       end
     end
+    // Writer 1 never starts a frame of a class whose tail writer 0 holds
     if (!wr1_mix && !wr1_valid && wr_busy[1] && !chance(wr_gap_pct[1])) begin
-      wr1_valid = 1'b1;
-      wr1_beat  = make_beat(wr_frame[1], wr_index[1]);
+      if (wr_index[1] == 0 && wr_busy[0] && wr_frame[0].cls == wr_frame[1].cls) begin
+        wr1_lock_waits++;
+      end else begin
+        wr1_valid = 1'b1;
+        wr1_beat  = make_beat(wr_frame[1], wr_index[1]);
+      end
     end
 
     // READER
@@ -393,7 +401,7 @@ module tb_cell;
       if (wr_on[1] && wr_frames_left[1] > 0 && !chance(wr_idle_pct[1])) begin
         bit [NUM_CLASSES-1:0] mask = wr_class_mask[1];
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (wr1_open[c]) mask[c] = 1'b0;
+          if (wr1_open[c] || (wr_busy[0] && wr_frame[0].cls == c)) mask[c] = 1'b0;
         end
         fresh = pick_class(mask);
         if (fresh >= 0) begin
@@ -461,9 +469,6 @@ module tb_cell;
       if (msg != "") fail(msg);
       wr_index[0]++;
       if (wr_index[0] == wr_frame[0].cells) wr_busy[0] = 0;
-    end
-    if (wr1_valid && !wr1_ready && wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
-      wr1_lock_waits++;
     end
     if (wr1_valid && wr1_ready && wr1_mix) begin
       if (wr1_beat.sof && wr_busy[0] && wr_frame[0].cls == wr1_beat.cls) begin
@@ -632,8 +637,8 @@ module tb_cell;
       set_writer(1, 2, 1, frame_cells, 20, 0, 0);
       run_until_written(100_000);
     end
-    if (wr1_lock_waits == 0) fail("writer 1 never waited on a class held by writer 0");
-    $display("writer-1 cycles held off by the class lock: %0d", wr1_lock_waits);
+    if (wr1_lock_waits == 0) fail("writer 1 never met a class held by writer 0");
+    $display("writer-1 SOFs held back while writer 0 held the class: %0d", wr1_lock_waits);
     drain_and_check();
   endtask
 
@@ -658,7 +663,7 @@ module tb_cell;
     end
     stored = model.held[0];
     $display("class 0 cells stored when admission stopped: %0d of %0d", stored, num_cells);
-    if (stored < num_cells - NUM_CLASSES - 2 * frame_cells) begin
+    if (stored < model.num_cells - model.tails - 2 * frame_cells) begin
       fail($sformatf("pool stopped at %0d class-0 cells", stored));
     end
     set_writer(0, 0, 1, 1, 0, 0, 0);
@@ -778,7 +783,7 @@ module tb_cell;
     set_writer(1, 0, 1, 1, 0, 0, 0);
     do_reset(3);
     // a frame on writer 0 in the first cycle after reset
-    if (int'(free_cells) != num_cells - NUM_CLASSES) fail("free cells after reset");
+    if (int'(free_cells) != model.free_cells()) fail("free cells after reset");
     wr_fixed_class[0] = urange(0, NUM_CLASSES - 1);
     set_writer(0, 1, frame_cells, frame_cells, 0, 0, 0);
     rd_class_mask = '0;
@@ -871,7 +876,7 @@ module tb_cell;
     pool        = (pool_name == "B") ? POOL_B : ((pool_name == "S") ? POOL_S : POOL_A);
     num_cells   = (pool == POOL_S) ? SMALL_CELLS : POOL_CELLS;
     frame_cells = (pool == POOL_S) ? SMALL_FRAME_CELLS : MAX_FRAME_CELLS;
-    model       = new(num_cells, frame_cells);
+    model       = new(num_cells, frame_cells, (pool == POOL_A) ? NUM_CLASSES : 2 * NUM_CLASSES);
     $display("test %s pool %s seed %0d", test_name, pool_name, seed);
 
     cycle            = 0;

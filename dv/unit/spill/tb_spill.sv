@@ -53,6 +53,11 @@ module tb_spill;
   gtm_frame_evt_t                         pb_append;
   logic signed [AVAIL_W-1:0]              pb_avail;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_class_cells;
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] pb_main_cells;
+  logic [NUM_CLASSES-1:0]                 caught_up;
+  logic [NUM_CLASSES-1:0]                 adm_epoch = '0;
+  logic [NUM_CLASSES-1:0]                 pb_epoch;
+  logic [NUM_CLASSES-1:0]                 pb_join;
   logic [CELL_CNT_W-1:0]                  pb_resv;
   logic                                   w0_valid = 1'b0;
   gtm_beat_t                              w0_beat = '0;
@@ -105,8 +110,12 @@ module tb_spill;
     .o_pb_beat        (pb_beat),
     .i_pb_append      (pb_append),
     .i_pb_avail       (pb_avail),
-    .i_pb_class_cells (pb_class_cells),
+    .i_pb_main_cells  (pb_main_cells),
     .o_pb_resv        (pb_resv),
+    .o_caught_up      (caught_up),
+    .i_adm_epoch      (adm_epoch),
+    .i_pb_epoch       (pb_epoch),
+    .o_pb_join        (pb_join),
     .o_hbm_awvalid    (awvalid),
     .i_hbm_awready    (awready),
     .o_hbm_awid       (awid),
@@ -190,7 +199,10 @@ module tb_spill;
     .o_append      (pb_append),
     .i_resv        (pb_resv),
     .o_avail       (pb_avail),
-    .o_class_cells (pb_class_cells)
+    .o_class_cells (pb_class_cells),
+    .o_main_cells  (pb_main_cells),
+    .i_join        (pb_join),
+    .o_epoch       (pb_epoch)
   );
 
   // BENCH STATE
@@ -223,6 +235,12 @@ module tb_spill;
   int     cur_beat = 0;
   int     cur_beats = 0;
   bit     cur_spill = 1'b0;
+  bit     cur_epoch = 1'b0;
+  bit     handover_en = 1'b0;               // admission hands a caught-up class over at its SOF
+  logic [NUM_CLASSES-1:0] ep_m = '0;        // admission's epochs
+  logic [NUM_CLASSES-1:0] caught_q = '1;    // i_spill_caught and i_pool_epoch as admission samples them
+  logic [NUM_CLASSES-1:0] pb_epoch_q = '0;
+  int     handovers[NUM_CLASSES];
   bit     sof_wait = 1'b0;
   longint next_sof_cycle = 0;
   longint pace_x1000 = 0;
@@ -668,6 +686,7 @@ module tb_spill;
       sof_wait = 1'b0;
       tx_q.delete();
       mode_nxt = '0;
+      ep_m = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         sent_charge[c] = 0;
         ret_charge[c] = 0;
@@ -694,6 +713,14 @@ module tb_spill;
         if (sof_wait) begin
           adm_busy = 1'b1;
           sof_wait = 1'b0;
+        end else if (handover_en && spill_mode[c] && !want_entry(c) && caught_q[c]
+                     && (pb_epoch_q[c] == ep_m[c]) && (int'(pb_avail) >= MAX_FRAME_CELLS + 1)) begin
+          // hand-over: this frame and the later ones go to pool B in the new epoch
+          mode_nxt[c] = 1'b0;
+          ep_m[c] = !ep_m[c];
+          handovers[c]++;
+          adm_busy = 1'b1;
+          if (verbose) $display("cycle %0d: class %0d handed over, epoch %0d", cycle, c, ep_m[c]);
         end else if (spill_mode[c] || want_entry(c)) begin
           if (!room) begin
             room_stalls++;
@@ -716,7 +743,8 @@ module tb_spill;
           tx_t t;
           t = tx_q.pop_front();
           cur_id = next_id++;
-          cur_spill = spill_mode[c] || mode_nxt[c];
+          cur_spill = mode_nxt[c];
+          cur_epoch = ep_m[c];
           cur_beat = 0;
           cur_beats = cells_of(t.len);
           frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0, state: F_SENT,
@@ -747,6 +775,7 @@ module tb_spill;
         beat.cls = CLASS_W'(f.cls);
         beat.nbytes = beat.eof ? NBYTES_W'(f.len - 1 - (cur_beats - 1) * BEAT_BYTES) : NBYTES_W'(BEAT_BYTES - 1);
         beat.err = beat.eof && f.err;
+        beat.epoch = cur_epoch;
         beat.data = beat_data(cur_id, f.len, cur_beat);
         drive = 1'b1;
         cur_beat++;
@@ -780,6 +809,9 @@ module tb_spill;
     end
 
     spill_mode <= mode_nxt;
+    adm_epoch <= ep_m;
+    caught_q <= caught_up;
+    pb_epoch_q <= pb_epoch;
     in_valid <= drive && cur_spill;
     in_beat <= beat;
     w0_valid <= drive && !cur_spill;

@@ -18,7 +18,12 @@ module tb_spill_pool
   // OCCUPANCY
   input  logic [CELL_CNT_W-1:0]                  i_resv,
   output logic signed [AVAIL_W-1:0]              o_avail,
-  output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells
+  output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells,
+  output logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_main_cells,
+
+  // SIDE RUNS AND THE JOIN
+  input  logic [NUM_CLASSES-1:0]                 i_join,
+  output logic [NUM_CLASSES-1:0]                 o_epoch
 );
 
   localparam int TAIL_CELLS = NUM_CLASSES;
@@ -29,6 +34,8 @@ module tb_spill_pool
     int        len;
     bit        err;
     bit        writer1;
+    bit        side;       // writer-0 frame of the newer epoch, kept out of the list
+    bit        join;       // join marker, appends the class's side run
     int        cells;
     longint    due;
     logic [DATA_W-1:0] beats[$];
@@ -57,8 +64,16 @@ module tb_spill_pool
   int        backlog[NUM_CLASSES];
   int        listed[NUM_CLASSES];
   int        open_cells[NUM_CLASSES];
-  int        w1_holds[NUM_CLASSES]; // writer 1 frames of the class not yet appended
+  int        w1_holds[NUM_CLASSES]; // writer 1 frames of the class from SOF to EOF
   int        w0_holds[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] epoch_r;
+  logic [NUM_CLASSES-1:0] epoch_q;
+  frame_t    side_q[NUM_CLASSES][$];
+  int        side_cells[NUM_CLASSES];
+  int        join_wait[NUM_CLASSES];  // cycles to the join, -1 none requested
+  int        joins = 0;
+  int        side_frames = 0;
+  int        main_cells_q[NUM_CLASSES];
   int        egress_next = 0;
   logic      ready_draw;
   logic signed [AVAIL_W-1:0] avail_pipe[AVAIL_LAT];
@@ -120,7 +135,13 @@ module tb_spill_pool
   endfunction
 
   function automatic int class_cells(input int cls);
-    return backlog[cls] + listed[cls] + open_cells[cls];
+    return backlog[cls] + listed[cls] + open_cells[cls] + side_cells[cls];
+  endfunction
+
+  function automatic int main_cells(input int cls);
+    int open_side;
+    open_side = (w0_is_open && w0_cur.side && w0_cur.cls == cls) ? w0_cur.cells : 0;
+    return backlog[cls] + listed[cls] + open_cells[cls] - open_side;
   endfunction
 
   function automatic int free_cells();
@@ -143,7 +164,9 @@ module tb_spill_pool
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_class_cells[c] = CELL_CNT_W'(class_cells_q[c]);
+      o_main_cells[c]  = CELL_CNT_W'(main_cells_q[c]);
     end
+    o_epoch = epoch_q;
     o_avail = avail_forced_q ? avail_value_q : avail_pipe[AVAIL_LAT-1];
   end
 
@@ -173,7 +196,11 @@ module tb_spill_pool
         backlog[c] = 0;
         listed[c] = 0;
         open_cells[c] = 0;
+        side_q[c].delete();
+        side_cells[c] = 0;
+        join_wait[c] = -1;
       end
+      epoch_r = '0;
       w0_is_open = 1'b0;
       pending.delete();
       ready_draw <= 1'b0;
@@ -195,7 +222,12 @@ module tb_spill_pool
           w1_open[c].len = 0;
           w1_open[c].err = 1'b0;
           w1_open[c].writer1 = 1'b1;
+          w1_open[c].side = 1'b0;
+          w1_open[c].join = 1'b0;
           w1_open[c].cells = 0;
+          if (i_w1_beat.epoch != epoch_r[c]) begin
+            fail($sformatf("writer-1 frame of class %0d outside the epoch of the class list", c));
+          end
           w1_open[c].beats.delete();
           w1_is_open[c] = 1'b1;
           w1_holds[c]++;
@@ -218,6 +250,7 @@ module tb_spill_pool
             w1_open[c].due = cycle + 2 + longint'(next_random() % 4);
             pending.push_back(w1_open[c]);
             w1_is_open[c] = 1'b0;
+            w1_holds[c]--;
           end
         end
       end
@@ -227,7 +260,8 @@ module tb_spill_pool
         int c;
         c = int'(i_w0_beat.cls);
         if (i_w0_beat.sof) begin
-          if (w1_holds[c] != 0) begin
+          w0_cur.side = (i_w0_beat.epoch != epoch_r[c]);
+          if (w1_holds[c] != 0 && !w0_cur.side) begin
             fail($sformatf("writer 0 finds class %0d held by writer 1", c));
           end
           w0_cur.id = int'(i_w0_beat.data[31:0]);
@@ -235,10 +269,11 @@ module tb_spill_pool
           w0_cur.len = 0;
           w0_cur.err = 1'b0;
           w0_cur.writer1 = 1'b0;
+          w0_cur.join = 1'b0;
           w0_cur.cells = 0;
           w0_cur.beats.delete();
           w0_is_open = 1'b1;
-          w0_holds[c]++;
+          if (!w0_cur.side) w0_holds[c]++;
         end
         if (w0_is_open) begin
           w0_cur.len += beat_len(i_w0_beat);
@@ -248,13 +283,43 @@ module tb_spill_pool
             w0_cur.err = i_w0_beat.err;
             w0_cur.due = cycle + 2 + longint'(next_random() % 3);
             w0_is_open = 1'b0;
+            if (!w0_cur.side) w0_holds[c]--;
             if (i_w0_beat.err) begin
               open_cells[c] -= w0_cur.cells;
-              w0_holds[c]--;
             end else begin
               pending.push_back(w0_cur);
             end
           end
+        end
+      end
+
+      // JOIN, A FEW CYCLES AFTER THE REQUEST
+      // The side tail becomes the main tail, so an open side frame goes on as
+      // a main frame, and a marker behind every EOF so far appends the run.
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (i_join[c]) begin
+          if (join_wait[c] >= 0) fail($sformatf("join of class %0d requested twice", c));
+          join_wait[c] = 1 + int'(next_random() % 3);
+        end else if (join_wait[c] > 0) begin
+          join_wait[c]--;
+        end else if (join_wait[c] == 0) begin
+          frame_t m;
+          join_wait[c] = -1;
+          epoch_r[c] = !epoch_r[c];
+          joins++;
+          if (w0_is_open && w0_cur.cls == c && w0_cur.side) begin
+            w0_cur.side = 1'b0;
+            w0_holds[c]++;
+          end
+          m.id = -1;
+          m.cls = c;
+          m.join = 1'b1;
+          m.side = 1'b0;
+          m.writer1 = 1'b0;
+          m.cells = 0;
+          m.len = 0;
+          m.due = cycle + 2;
+          pending.push_back(m);
         end
       end
 
@@ -263,15 +328,27 @@ module tb_spill_pool
       if (pending.size() > 0 && pending[0].due <= cycle) begin
         frame_t f;
         f = pending.pop_front();
-        open_cells[f.cls] -= f.cells;
-        listed[f.cls] += f.cells;
-        if (f.writer1) begin
-          w1_holds[f.cls]--;
-          o_append <= '{valid: 1'b1, cls: CLASS_W'(f.cls), bytes: LEN_W'(f.len)};
+        if (f.join) begin
+          while (side_q[f.cls].size() > 0) begin
+            frame_t g;
+            g = side_q[f.cls].pop_front();
+            side_cells[f.cls] -= g.cells;
+            listed[f.cls] += g.cells;
+            appended.push_back(g);
+          end
+        end else if (f.side) begin
+          open_cells[f.cls] -= f.cells;
+          side_cells[f.cls] += f.cells;
+          side_q[f.cls].push_back(f);
+          side_frames++;
         end else begin
-          w0_holds[f.cls]--;
+          open_cells[f.cls] -= f.cells;
+          listed[f.cls] += f.cells;
+          if (f.writer1) begin
+            o_append <= '{valid: 1'b1, cls: CLASS_W'(f.cls), bytes: LEN_W'(f.len)};
+          end
+          appended.push_back(f);
         end
-        appended.push_back(f);
       end
 
       // EGRESS, ONE CELL A CYCLE AT MOST
@@ -311,7 +388,9 @@ module tb_spill_pool
     for (int c = 0; c < NUM_CLASSES; c++) begin
       w0_holds_q[c] <= w0_holds[c];
       class_cells_q[c] <= class_cells(c);
+      main_cells_q[c] <= main_cells(c);
     end
+    epoch_q <= epoch_r;
     avail_forced_q <= avail_forced;
     avail_value_q <= AVAIL_W'(avail_value);
   end

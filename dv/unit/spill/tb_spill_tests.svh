@@ -311,46 +311,45 @@
     finish_test();
   endtask
 
-  // After a pause of egress the class must stop writing to HBM under steady 60% load. It must
-  // also leave spill mode where the gaps before its SOFs outlast the drain-through latency of
-  // the frame ahead. Back-to-back 60-byte frames at 60% leave about three idle cycles, so
-  // that case may stay in spill mode with every frame drained through.
-  task automatic test_drain_steady(input int low, input int high, input int count, input bit expect_exit);
+  // HAND-OVER
+  // After a pause of egress the class leaves spill mode by a hand-over under
+  // steady 60% load: its later frames go to pool B in a side run, the spill
+  // unit requests the join once its older frames are written, and nothing is
+  // written to HBM afterwards. With reentry set, egress pauses again and
+  // again, so the class often spills again before the join.
+  task automatic test_handover(input int low, input int high, input int count, input bit reentry);
     longint written_mid;
-    int entries_mid;
-    bit left_window;
+    int     joins_seen;
     start();
     entry_mode[0] = 2;
     rate_gbps = 60;
+    handover_en = 1'b1;
     u_pool.pause_class(0, 1'b1);
     push_random(count, 1, low, high);
     wait_cycles(3000);
-    if (entries[0] == 0) begin
-      fail("class 0 never entered spill mode during the egress pause");
-    end
+    if (entries[0] == 0) fail("class 0 never entered spill mode during the egress pause");
     u_pool.pause_class(0, 1'b0);
+    if (reentry) begin
+      repeat (12) begin
+        wait_cycles(1500 + int'($urandom % 3000));
+        u_pool.pause_class(0, 1'b1);
+        wait_cycles(200 + int'($urandom % 1500));
+        u_pool.pause_class(0, 1'b0);
+      end
+    end
     wait_cycles(20000);
     written_mid = u_hbm.bytes_written;
-    entries_mid = entries[0];
-    left_window = 1'b0;
-    repeat (8000) begin
-      @(posedge clk);
-      left_window |= spill_mode[0];
-    end
-    $display("class 0 entered spill mode %0d times and left %0d times, in spill mode %0d of %0d cycles, %0d bytes written to HBM in the last 8000 cycles of load",
-             entries[0], exits[0], spill_cycles[0], run_cycles, u_hbm.bytes_written - written_mid);
-    if (tx_q.size() == 0) begin
-      fail("the offered load ended inside the measurement window");
-    end
-    if (expect_exit && exits[0] == 0) begin
-      fail("class 0 never left spill mode at 60% load after its backlog cleared");
-    end
-    if (expect_exit && (left_window || entries[0] != entries_mid)) begin
-      fail("class 0 was in spill mode during the last 8000 cycles of 60% load");
-    end
-    if (u_hbm.bytes_written != written_mid) begin
+    joins_seen = u_pool.joins;
+    wait_cycles(8000);
+    $display("class 0: %0d entries, %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
+             entries[0], handovers[0], u_pool.joins, u_pool.side_frames, u_hbm.bytes_written - written_mid);
+    if (tx_q.size() == 0) fail("the offered load ended inside the measurement window");
+    if (handovers[0] == 0 || u_pool.joins == 0) fail("class 0 never left spill mode by a hand-over");
+    if (u_pool.joins != handovers[0] && u_pool.joins + 1 != handovers[0])
+      fail($sformatf("%0d hand-overs but %0d joins", handovers[0], u_pool.joins));
+    if (spill_mode[0]) fail("class 0 in spill mode at the end of 60% load");
+    if (u_hbm.bytes_written != written_mid)
       fail($sformatf("%0d bytes written to HBM in the last 8000 cycles of 60%% load", u_hbm.bytes_written - written_mid));
-    end
     finish_test();
   endtask
 
@@ -675,9 +674,10 @@
       "flush_rewrite":      test_flush_rewrite();
       "exit_in_flight":     test_exit_in_flight();
       "drain_behind_write": test_drain_behind_write();
-      "drain_steady":       test_drain_steady(60, 1500, 3000, 1'b1);
-      "drain_steady_60":    test_drain_steady(60, 60, 8000, 1'b0);
-      "drain_steady_1500":  test_drain_steady(1500, 1500, 500, 1'b1);
+      "handover":           test_handover(60, 1500, 3000, 1'b0);
+      "handover_60":        test_handover(60, 60, 9000, 1'b0);
+      "handover_9212":      test_handover(9212, 9212, 300, 1'b0);
+      "handover_reentry":   test_handover(60, 9212, 600, 1'b1);
       "seg_exhaust":        test_seg_exhaust();
       "rd_slverr_intact":   test_rd_slverr_intact();
       "rd_slverr_garbage":  test_rd_slverr_garbage();
