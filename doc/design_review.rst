@@ -80,9 +80,9 @@ bench's ``tests.txt``.
        sends the class's next frame and every later one to pool B, pool B
        keeps them in a side run until the older frames are written, and the
        run joins the class list in one step
-     - Spill bench hand-over cases ``handover_join``, ``handover_join_input``;
-       top ``deep_load60`` and the exit measurement of each frame size
-       (not yet run, see the known issues)
+     - Spill bench ``handover``, ``handover_60``, ``handover_9212``,
+       ``handover_reentry``; adm bench ``s2l_handover``; top
+       ``handover_exit_60`` to ``handover_exit_9212``
    * - R10
      - A whole-block flush could overwrite unread data of the previous lap
      - medium
@@ -140,7 +140,7 @@ bench's ``tests.txt``.
      - medium
      - When a class's ring is caught up its staged frames go straight to pool
        B, and its partial block is flushed at once
-     - Spill bench ``drain_steady`` variants (failing, known issue); top ``deep_load60`` from reset
+     - Superseded by the hand-over (R9). Top ``deep_load60`` from reset
    * - S5
      - The gated spill clock could stay off through reset, so its synchronous
        reset never took effect
@@ -162,7 +162,8 @@ bench's ``tests.txt``.
      - Pool B exports the class list's cells alone (``o_main_cells``), and
        the refill limit, the guarantee and drain-through use it. The entry
        rule still counts the side run (reviewer's fix)
-     - Top ``handover_side_run_refill`` (no test yet)
+     - Spill bench ``handover``, ``handover_reentry`` (refill against the pool
+       model's main-list cells); the case itself has no test yet
    * - H2
      - A bad block holding the epoch boundary waited for the next block's
        start map, which cannot be read before the join
@@ -170,7 +171,9 @@ bench's ``tests.txt``.
      - The packer keeps the start map of the boundary block until the join,
        the boundary counts as a known record start, and a bad block waits
        only for a block that can be read before the join (reviewer's fix)
-     - Spill bench ``handover_bad_boundary`` (no test yet)
+     - Partly built. Reads stop at the boundary as at the committed pointer,
+       so a skip run ends there. The kept start map and the unpacker's wait
+       rule are not built, so the hang remains (known issue). No test
    * - H3
      - An errored side frame open at the join left the hop cell with no frame
        table entry, so the reader took a stale length
@@ -178,7 +181,8 @@ bench's ``tests.txt``.
      - The hop cell's entry is written at the append of the first good frame
        after it, from the side run or from the next good append of the class
        (reviewer's first fix, merged with H4)
-     - Top ``handover_errored_open_side`` (no test yet)
+     - Assertion ``a_read_length`` of pool B on every test; no directed test
+       yet
    * - H4
      - A side frame that had ended but was still in the append FIFO at the
        join made the run look empty, so the frame was never linked
@@ -186,7 +190,8 @@ bench's ``tests.txt``.
      - The run head is kept per class, the run holds a frame while the side
        tail differs from it or a side frame is open, and the hop cell's entry
        is written at an append (reviewer's fix)
-     - Top ``handover_side_in_fifo`` (no test yet)
+     - Assertions ``a_side_hidden``, ``a_run_empty`` and the conservation
+       check of pool B on every test; no directed test yet
    * - H5
      - A refill read and a drain-through a cycle apart both passed the same
        lagging ``i_pb_avail`` and took cells of the ingress reservation
@@ -194,7 +199,7 @@ bench's ``tests.txt``.
      - Every pool B test of the spill unit subtracts the unit's own
        reservations of the last ``AVAIL_LAT`` + 2 cycles (reviewer's first
        fix)
-     - Spill bench ``handover_avail_lag`` (no test yet)
+     - No directed test yet
    * - H6
      - The boundary was set at a change of epoch from the previous record, so
        an epoch that left no record went unmarked and a newer frame passed the
@@ -202,8 +207,9 @@ bench's ``tests.txt``.
      - high
      - The boundary is the first record whose epoch differs from the unit's
        own epoch of the class (reviewer's first fix)
-     - Model ``pipe_spec`` and witness ``pipe_boundary_prev``; top
-       ``handover_epoch_no_record`` (no test yet)
+     - Model ``pipe_spec`` and witness ``pipe_boundary_prev``; spill bench
+       ``handover_reentry`` and assertion ``a_wr1_epoch``; the directed test
+       ``handover_epoch_no_record`` does not exist yet
    * - H7
      - The design notes put ``o_pb_join`` on the gated clock, where it could
        stay high and join the class again and again
@@ -220,14 +226,14 @@ bench's ``tests.txt``.
        taken within 24 cycles of its request. Round robin is used in place of
        a fixed priority so that a class that hands over again quickly cannot
        hold back the others
-     - Top ``handover_two_joins`` and the join bound assertion (no test yet)
+     - No test of two joins in one cycle yet, and no assertion of the bound
    * - H9
      - A class at its boundary stayed eligible and issued reads of zero lanes
      - low
      - A class is eligible only while its read position is below its
        committed pointer and, before the join, below its boundary
        (reviewer's fix)
-     - Spill bench ``handover_zero_lane`` (no test yet)
+     - No directed test yet
    * - H10
      - The join's new side tail was a cell that no reservation covered
      - low
@@ -235,4 +241,17 @@ bench's ``tests.txt``.
        join, and admission counts a hand-over SOF beat twice in its room test
        and needs one more cell for it. This closes the lag that counting
        pending joins alone would leave
-     - Cell bench ``join_no_free`` (no test yet)
+     - Adm bench ``s2l_handover`` (no hand-over without the join cell);
+       assertion ``a_join_resv`` of pool B
+   * - M1
+     - Found in simulation after the review, not by it. Under steady load the
+       ring is never exactly caught up, because every frame arriving while it
+       is not is packed, so admission never hands the class over and the
+       class stays in spill mode (R9 again)
+     - high
+     - ``o_caught_up`` is set while the ring is near (read position less than
+       64 blocks behind the last packed record). Drain-through keeps the
+       exact condition. This change has not been reviewed yet
+     - Model ``pipe_near``; spill bench ``handover``, ``handover_60``,
+       ``handover_9212``, ``handover_reentry``; top ``handover_exit_60`` to
+       ``handover_exit_9212``

@@ -158,6 +158,11 @@ counterexample.
      - 58,116
      - 25 s
      - Pass
+   * - ``pipe_near`` (a hand-over may start in any state of the ring, three
+       frames)
+     - 49,138
+     - 49 s
+     - Pass
    * - ``pipe_four_frames`` (four frames, no idle cycle inside a frame; not
        in the default runs)
      - 399,090
@@ -293,6 +298,16 @@ Findings
    - Fix, in the deep path notes: the boundary is the first record whose
      epoch differs from the unit's own epoch of the class. Witness
      ``pipe_boundary_prev``. Directed test ``handover_epoch_no_record``.
+
+8. A hand-over does not need the ring caught up.
+
+   - Case: under steady load the ring is never caught up, so admission never
+     hands the class over (seen in simulation, not in the models).
+   - Question: does order depend on the caught-up bit?
+   - Result: ``pipe_near`` lets admission see the bit set in every state,
+     while drain-through keeps the exact condition, and passes. The bit only
+     keeps the side run short, and the deep path notes set it while the ring
+     is near.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

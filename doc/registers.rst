@@ -558,7 +558,7 @@ read (the first access cycle).
      - 12:0
      - ``pool_b_free``
      - RO
-     - 4088
+     - 4080
    * - ``0x0618``
      - ``L2S_TOTAL``
      - 31:0

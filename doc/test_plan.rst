@@ -92,8 +92,9 @@ These run in every test.
      - Invariant 4
    * - Pool A conservation at the status
      - Free cells plus charged cells stay within two maximum frames of 4,088
-       every cycle, and equal it exactly when idle (``POOL_A_FREE``,
-       ``POOL_B_FREE``)
+       every cycle, and equal it exactly when idle (``POOL_A_FREE``). Pool B
+       shows 4,080 free cells when idle, because it keeps a side tail per
+       class (``POOL_B_FREE``)
      - Invariant 3, as far as the ports show it
    * - Pause reaction
      - No frame of a class paused by a received PFC starts later than 32
@@ -229,6 +230,14 @@ Tests in make test-top
      - 2,000 frames each way at 60% load without pauses: no byte written to
        HBM and the spill clock enable high in under 1% of cycles
      - Power target
+   * - ``handover_exit_60``, ``handover_exit_65``, ``handover_exit_300``,
+       ``handover_exit_1500``, ``handover_exit_9212``
+     - A local pause of class 0 for 20,000 cycles under a steady 60% load of
+       frames of one size from span RX, then XON. The class must leave spill
+       mode within 300,000 cycles, and over the next 200,000 cycles no byte
+       may be written to HBM and the spill clock enable may be high in under
+       1% of cycles. The time from the XON to the exit is printed
+     - Spill exit by hand-over, power target after a pause
    * - ``deep_pause_refill``
      - Class 0 spills under a local pause. After the local XON, once refill
        reads are outstanding, the far extender pauses every priority on span

@@ -10,7 +10,7 @@ STALL_FIX := 's/^  FWL_FULL: 0;/  FWL_FULL: 1;/'
 SKIP_FIX  := 's/^  SKIP_END: 0;/  SKIP_END: 1;/'
 FIXED     := $(STALL_FIX) $(SKIP_FIX)
 
-SPEC_RUNS    := pipe_spec
+SPEC_RUNS    := pipe_spec pipe_near
 FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
                 pipe_open_at_eof pipe_no_eof_guard pipe_join_stored_only pipe_no_epoch_gate \
@@ -31,6 +31,10 @@ witness: $(WITNESS_RUNS)
 # the fixed runs below are the message model of the specification.
 pipe_spec:
 	$(RUN) $(PIPE) $@ $(BUILD) pass
+# The hand-over is allowed in any state of the ring, so order does not depend
+# on the caught-up bit, which only keeps the side run short.
+pipe_near:
+	$(RUN) $(PIPE) $@ $(BUILD) pass 's/^  NEAR: 0;/  NEAR: 1;/'
 
 # WITH THE FIXES THE DESIGN TAKES
 msg_fixed:

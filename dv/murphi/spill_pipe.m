@@ -13,6 +13,7 @@ const
   EXIT_JOINED: 1;     -- 1: a hand-over starts only once the previous one has joined
   LOCK_APPEND: 0;     -- a tail is held from SOF to 0: the EOF beat, 1: the append
   BOUNDARY: 1;        -- epoch boundary at the first record whose epoch differs from 1: the unit's epoch, 0: the previous record's
+  NEAR: 0;            -- 1: a hand-over may start with the ring not caught up, 0: only once it is
 
 type
   fid_t: 1..NF;
@@ -586,7 +587,7 @@ ruleset sof: boolean; s: size_t; enter: boolean; e: boolean; act: 0..3; w1go: bo
       w1ep := 1 - w1ep;
     endif;
     ncaught := caught();
-    adm_caught := caught_r;
+    adm_caught := caught_r | NEAR = 1;     -- drain-through keeps the exact bit
     caught_r := ncaught;
     adm_pbep := mep;
     pbep_seen := mep;

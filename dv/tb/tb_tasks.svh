@@ -335,7 +335,7 @@
   // An idle block holds nothing but the pre-allocated tails
   task automatic idle_body();
     expect_reg("POOL_A_FREE", REG_POOL_A_FREE, 32'h1FFF, 32'(POOL_CELLS - NUM_CLASSES));
-    expect_reg("POOL_B_FREE", REG_POOL_B_FREE, 32'h1FFF, 32'(POOL_CELLS - NUM_CLASSES));
+    expect_reg("POOL_B_FREE", REG_POOL_B_FREE, 32'h1FFF, 32'(POOL_CELLS - 2 * NUM_CLASSES));
     expect_reg("L2S_TOTAL", REG_L2S_TOTAL, 32'hFFFF_FFFF, 32'h0);
     expect_reg("S2L_TOTAL", REG_L2S_TOTAL + 16'd4, 32'hFFFF_FFFF, 32'h0);
     expect_reg("XOFF", REG_XOFF, 32'hFFFF, 32'h0);

@@ -70,6 +70,9 @@ module gtm_spill
 );
 
   localparam int STAGE_WORDS = 256;
+  // Ring lag that still allows a hand-over, above the steady lag of one write
+  // and one read latency at line rate (1 us at 12.5 GB/s, 50 blocks)
+  localparam int NEAR_BLOCKS = 64;
   localparam int STAGE_PTR_W = $clog2(STAGE_WORDS) + 1;
 
   // CLOCK GATE
@@ -148,22 +151,31 @@ module gtm_spill
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0]  class_room;
   logic [NUM_CLASSES-1:0]               caught_up_r;
+  logic [NUM_CLASSES-1:0]               near_r;
   logic [NUM_CLASSES-1:0]               read_caught_r;
 
+  // Under steady load the ring is never exactly caught up, because every
+  // frame that arrives meanwhile is packed. Admission may therefore hand a
+  // class over once its ring is near, and the join still waits for every
+  // older frame. Drain-through needs the exact condition.
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       caught_up_r   <= '1;
+      near_r        <= '1;
       read_caught_r <= '1;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [BLK_W-1:0] lag;
+        lag = pend[c].blk - rpos[c].blk;
         caught_up_r[c]   <= (rpos[c] == pend[c]) && !outstanding[c] && !open[c]
                             && !inflight[c] && !dirty[c];
+        near_r[c]        <= (lag < BLK_W'(NEAR_BLOCKS));
         read_caught_r[c] <= (rpos[c] == commit[c]) && !inflight[c];
       end
     end
   end
 
-  assign o_caught_up = caught_up_r;
+  assign o_caught_up = near_r;
 
   // POOL B AVAIL SEEN BY THE UNIT
   // i_pb_avail shows the unit's own reservations only AVAIL_LAT + 2 cycles

@@ -66,6 +66,8 @@ module fv_cell
     .o_wr1_ready   (wr1_ready),
     .i_wr1_beat    (wr1_beat),
     .o_wr1_append  (wr1_append),
+    .i_join        ('0),
+    .o_epoch       (),
     .i_deq_valid   (i_deq_valid),
     .i_deq_class   (i_deq_class),
     .o_deq_ready   (deq_ready),
@@ -74,6 +76,7 @@ module fv_cell
     .o_rd_beat     (rd_beat),
     .o_class_ready (class_ready),
     .o_class_cells (class_cells),
+    .o_main_cells  (),
     .o_free_cells  (free_cells),
     .i_ext_resv    (ext_resv),
     .o_avail_cells (avail)

@@ -27,6 +27,8 @@
     end
     if (deq_pct < 20) deq_pct = 50;
     wait_idle();
+    // the last beats reach the staging model two cycles after the input
+    wait_cycles(4);
     n = 0;
     busy = 1'b1;
     while (busy && n < limit) begin
@@ -470,7 +472,9 @@
     send(3, 100, 1'b0, 0);
     wait_idle();
     scfg.spill_cells[3] = '1;
-    ext_resv = pool_size - (MAX_FRAME_CELLS + 1) - 1;
+    while (pool_q[3].size() != 0) tick();
+    wait_cycles(8);
+    ext_resv = pool_free - (MAX_FRAME_CELLS + 1);
     wait_cycles(8);
     send(3, 100, 1'b0, 0);
     wait_idle();

@@ -35,7 +35,7 @@ module tb_spill_pool
     bit        err;
     bit        writer1;
     bit        side;       // writer-0 frame of the newer epoch, kept out of the list
-    bit        join;       // join marker, appends the class's side run
+    bit        marker;     // join marker, appends the class's side run
     int        cells;
     longint    due;
     logic [DATA_W-1:0] beats[$];
@@ -223,7 +223,7 @@ module tb_spill_pool
           w1_open[c].err = 1'b0;
           w1_open[c].writer1 = 1'b1;
           w1_open[c].side = 1'b0;
-          w1_open[c].join = 1'b0;
+          w1_open[c].marker = 1'b0;
           w1_open[c].cells = 0;
           if (i_w1_beat.epoch != epoch_r[c]) begin
             fail($sformatf("writer-1 frame of class %0d outside the epoch of the class list", c));
@@ -269,7 +269,7 @@ module tb_spill_pool
           w0_cur.len = 0;
           w0_cur.err = 1'b0;
           w0_cur.writer1 = 1'b0;
-          w0_cur.join = 1'b0;
+          w0_cur.marker = 1'b0;
           w0_cur.cells = 0;
           w0_cur.beats.delete();
           w0_is_open = 1'b1;
@@ -313,7 +313,7 @@ module tb_spill_pool
           end
           m.id = -1;
           m.cls = c;
-          m.join = 1'b1;
+          m.marker = 1'b1;
           m.side = 1'b0;
           m.writer1 = 1'b0;
           m.cells = 0;
@@ -328,7 +328,7 @@ module tb_spill_pool
       if (pending.size() > 0 && pending[0].due <= cycle) begin
         frame_t f;
         f = pending.pop_front();
-        if (f.join) begin
+        if (f.marker) begin
           while (side_q[f.cls].size() > 0) begin
             frame_t g;
             g = side_q[f.cls].pop_front();
