@@ -183,6 +183,10 @@ yet. We ran two unit benches this way, built in ``build/formal``:
 - ``unit-adm``: all 33 tests pass with the checkers bound.
 - ``unit-spill``: 24 tests pass. ``drain_steady_60`` and ``drain_steady_1500``
   fail on the bench's own load checks, and no checker assertion fires in them.
+  Both tests went with the drain-through hold, and these runs with the
+  checkers bound have not been repeated since the hand-over was built. The
+  checker's rule that a spill bit is set with every beat at the staging does
+  not hold across a hand-over, so ``s2l_handover`` would fail it.
 - ``unit-adm`` with the ``!spill_pend`` fault above and the RTL's own
   assertions compiled out (``SYNTHESIS`` defined): ``p_mode_with_beat`` fires
   in ``s2l_spill_set``, ``s2l_spill_exit`` and ``s2l_random_1``, the three

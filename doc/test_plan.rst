@@ -317,8 +317,11 @@ Not covered yet
 ---------------
 
 - The fill of a write burst is measured as record bytes over bursts, not per
-  burst, because the HBM slave sees every strobe set. R9's steady-traffic
-  case is not run at the top.
+  burst, because the HBM slave sees every strobe set.
+- The hand-over's corner cases (an errored side frame open at the join, a
+  side frame still in the append FIFO, joins of two classes in one cycle, a
+  bad block at the epoch boundary, the cases of the ordering models' findings
+  5 to 7) have no directed top-level test yet.
 - In ``deep_slverr_intact`` the flagged frames are counted and bounded, but
   which frames were flagged is not predicted from the errored burst.
 - Apart from the ``deep_`` tests, the tests above run with

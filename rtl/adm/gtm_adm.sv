@@ -152,7 +152,7 @@ module gtm_adm
   // A hand-over needs the previous one joined (pool epoch equal to ours) and
   // room for the frame and its join cell.
   always_comb begin
-    to_spill  = 1'b0;
+    to_spill = 1'b0;
     set_fires = 1'b0;
     hand_ok   = 1'b0;
     if (DEEP) begin
