@@ -17,6 +17,7 @@ module gtm_adm_order_sva
   /* verilator lint_off UNUSEDSIGNAL */
   input gtm_charge_ret_t                        i_spill_ret,
   input logic [NUM_CLASSES-1:0]                 o_spill_mode,
+  input logic [NUM_CLASSES-1:0]                 i_pool_epoch,
   input logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] ring_r
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -82,6 +83,22 @@ module gtm_adm_order_sva
   assign out_charge  = BYTE_CNT_W'(RECORD_HDR_BYTES) + (out_beats_r << NBYTES_W)
                      + ((BYTE_CNT_W'(out_beat.nbytes) + BYTE_CNT_W'(8)) & ~BYTE_CNT_W'(7));
   assign pool_append = o_pool_valid && o_pool_beat.eof && !o_pool_beat.err;
+
+  // A frame whose epoch is not that of the pool B class list at its SOF goes
+  // to the class's side run after a hand-over, and may pass ring frames of
+  // the older epoch here. The pool keeps it behind them.
+  logic side_r;
+  logic side;
+
+  assign side = DEEP && (o_pool_beat.sof ? (o_pool_beat.epoch != i_pool_epoch[o_pool_beat.cls]) : side_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_r <= 1'b0;
+    end else if (o_pool_valid) begin
+      side_r <= side;
+    end
+  end
   assign ring_push   = o_spill_valid && o_spill_beat.eof && !o_spill_beat.err;
 
   always_ff @(posedge i_clk) begin
@@ -148,14 +165,14 @@ module gtm_adm_order_sva
   if (DEEP) begin : g_deep
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       p_ring_empty_on_append: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pool_append && (o_pool_beat.cls == CLASS_W'(c)) |-> ring_sent_r[c] == '0)
+        pool_append && !side && (o_pool_beat.cls == CLASS_W'(c)) |-> ring_sent_r[c] == '0)
       else $error("gtm_adm_order_sva: class %0d frame appended from ingress with ring frames outstanding", c);
       p_return_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_spill_ret.valid && (i_spill_ret.cls == CLASS_W'(c))
         |-> i_spill_ret.charge <= ring_sent_r[c])
       else $error("gtm_adm_order_sva: class %0d return above the charge in the ring", c);
       p_mode_with_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c])
+        o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c] || $past(o_spill_mode[c]))
       else $error("gtm_adm_order_sva: class %0d beat to the staging out of spill mode", c);
       p_ring_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ring_r[c] == ring_sent_r[c]

@@ -27,5 +27,6 @@ bind gtm_adm gtm_adm_order_sva #(
   .o_spill_beat  (o_spill_beat),
   .i_spill_ret   (i_spill_ret),
   .o_spill_mode  (o_spill_mode),
+  .i_pool_epoch  (i_pool_epoch),
   .ring_r        (ring_r)
 );
