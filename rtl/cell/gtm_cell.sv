@@ -954,7 +954,7 @@ module gtm_cell
   logic [1:0][IDX_W-1:0] write_cell;
 
   function automatic int queued_delta(input logic [IDX_W-1:0] which);
-    queued_delta = (wr_go && wr_cell == which) ? 1 : 0;
+    queued_delta = (push_go && push_cell == which) ? 1 : 0;
     for (int b = 0; b < 2; b++) begin
       if (bank_write[b] && write_cell[b] == which) begin
         queued_delta -= 1;
@@ -975,9 +975,9 @@ module gtm_cell
         queued_r[i] <= 0;
       end
     end else begin
-      if (wr_go) begin
+      if (push_go) begin
         written_r[alloc_cell] <= 1'b0;
-        queued_r[wr_cell]     <= queued_r[wr_cell] + queued_delta(wr_cell);
+        queued_r[push_cell]   <= queued_r[push_cell] + queued_delta(push_cell);
       end
       for (int b = 0; b < 2; b++) begin
         if (bank_write[b]) begin

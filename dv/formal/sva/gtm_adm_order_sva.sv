@@ -18,6 +18,7 @@ module gtm_adm_order_sva
   input gtm_charge_ret_t                        i_spill_ret,
   input logic [NUM_CLASSES-1:0]                 o_spill_mode,
   input logic [NUM_CLASSES-1:0]                 i_pool_epoch,
+  input logic [NUM_CLASSES-1:0]                 o_spill_epoch,
   input logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] ring_r
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -86,9 +87,29 @@ module gtm_adm_order_sva
 
   // A frame whose epoch is not that of the pool B class list at its SOF goes
   // to the class's side run after a hand-over, and may pass ring frames of
-  // the older epoch here. The pool keeps it behind them.
+  // the older epoch here. The pool keeps it behind them. After the join the
+  // last older frames may still wait for their append, so a class that has
+  // handed over is not checked until its ring charge is zero again.
   logic side_r;
   logic side;
+  logic [NUM_CLASSES-1:0] epoch_r;
+  logic [NUM_CLASSES-1:0] handed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r  <= '0;
+      handed_r <= '0;
+    end else begin
+      epoch_r <= o_spill_epoch;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (o_spill_epoch[c] != epoch_r[c]) begin
+          handed_r[c] <= 1'b1;
+        end else if (ring_sent_r[c] == '0) begin
+          handed_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   assign side = DEEP && (o_pool_beat.sof ? (o_pool_beat.epoch != i_pool_epoch[o_pool_beat.cls]) : side_r);
 
@@ -165,7 +186,7 @@ module gtm_adm_order_sva
   if (DEEP) begin : g_deep
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       p_ring_empty_on_append: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pool_append && !side && (o_pool_beat.cls == CLASS_W'(c)) |-> ring_sent_r[c] == '0)
+        pool_append && !side && !handed_r[c] && (o_pool_beat.cls == CLASS_W'(c)) |-> ring_sent_r[c] == '0)
       else $error("gtm_adm_order_sva: class %0d frame appended from ingress with ring frames outstanding", c);
       p_return_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_spill_ret.valid && (i_spill_ret.cls == CLASS_W'(c))

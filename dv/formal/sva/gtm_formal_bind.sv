@@ -28,5 +28,6 @@ bind gtm_adm gtm_adm_order_sva #(
   .i_spill_ret   (i_spill_ret),
   .o_spill_mode  (o_spill_mode),
   .i_pool_epoch  (i_pool_epoch),
+  .o_spill_epoch (o_spill_epoch),
   .ring_r        (ring_r)
 );
