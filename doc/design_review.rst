@@ -250,7 +250,7 @@ bench's ``tests.txt``.
        class stays in spill mode (R9 again)
      - high
      - ``o_caught_up`` is set while the ring is near (read position less than
-       128 blocks behind the last packed record). Drain-through keeps the
+       64 blocks behind the last packed record). Drain-through keeps the
        exact condition. This change has not been reviewed yet
      - Model ``pipe_near``; spill bench ``handover``, ``handover_60``,
        ``handover_9212``, ``handover_reentry``; top ``handover_exit_60`` to

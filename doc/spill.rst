@@ -283,12 +283,13 @@ Caught up
   Under steady load the ring is never caught up, because every frame that
   arrives meanwhile is packed and is read back only a write and a read latency
   later. ``o_caught_up[c]`` is therefore set while the ring is near, which is
-  while the class's read position is less than 128 blocks behind the block of
-  its last packed record. It is registered and is 1 in reset. The 128 blocks
-  (32 KiB) cover the steady lag at line rate with a 500 ns write and a 500 ns
-  read (12.5 KB, 50 blocks) plus one maximum record, which is packed whole
-  (37 blocks). Order does not depend on this bit, because the join waits for
-  every older frame in any case. It only keeps the side run short.
+  while the class's read position is less than 64 blocks behind the block of
+  its last packed record. It is registered and is 1 in reset. The 64 blocks
+  (16 KiB) cover the steady lag at line rate with a 500 ns write and a 500 ns
+  read (12.5 KB). Order does not depend on this bit, because the join waits
+  for every older frame in any case. It only keeps the side run short. At 128
+  blocks the side run grew past the class's spill threshold in the
+  ``handover_exit_*`` runs and the class spilled again after the exit.
 
 Epochs
   Every class has an epoch bit in three places. ``adm_s2l`` toggles its copy

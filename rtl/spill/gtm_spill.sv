@@ -71,9 +71,8 @@ module gtm_spill
 
   localparam int STAGE_WORDS = 256;
   // Ring lag that still allows a hand-over, above the steady lag of one write
-  // and one read latency at line rate (1 us at 12.5 GB/s, 50 blocks) plus
-  // one maximum record, which is packed at once (37 blocks)
-  localparam int NEAR_BLOCKS = 128;
+  // and one read latency at line rate (1 us at 12.5 GB/s, 50 blocks)
+  localparam int NEAR_BLOCKS = 64;
   localparam int STAGE_PTR_W = $clog2(STAGE_WORDS) + 1;
 
   // CLOCK GATE
