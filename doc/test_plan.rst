@@ -92,8 +92,9 @@ These run in every test.
      - Invariant 4
    * - Pool A conservation at the status
      - Free cells plus charged cells stay within two maximum frames of 4,088
-       every cycle, and equal it exactly when idle (``POOL_A_FREE``,
-       ``POOL_B_FREE``)
+       every cycle, and equal it exactly when idle (``POOL_A_FREE``). Pool B
+       shows 4,080 free cells when idle, because it keeps a side tail per
+       class (``POOL_B_FREE``)
      - Invariant 3, as far as the ports show it
    * - Cells inside both pools
      - ``gtm_cell_sva``, bound into pool A and pool B from ``dv/formal/sva``:
@@ -235,6 +236,14 @@ Tests in make test-top
      - 2,000 frames each way at 60% load without pauses: no byte written to
        HBM and the spill clock enable high in under 1% of cycles
      - Power target
+   * - ``handover_exit_60``, ``handover_exit_65``, ``handover_exit_300``,
+       ``handover_exit_1500``, ``handover_exit_9212``
+     - A local pause of class 0 for 20,000 cycles under a steady 60% load of
+       frames of one size from span RX, then XON. The class must leave spill
+       mode within 300,000 cycles, and over the next 200,000 cycles no byte
+       may be written to HBM and the spill clock enable may be high in under
+       1% of cycles. The time from the XON to the exit is printed
+     - Spill exit by hand-over, power target after a pause
    * - ``deep_pause_refill``
      - Class 0 spills under a local pause. After the local XON, once refill
        reads are outstanding, the far extender pauses every priority on span
@@ -539,8 +548,11 @@ Not covered yet
 ---------------
 
 - The fill of a write burst is measured as record bytes over bursts, not per
-  burst, because the HBM slave sees every strobe set. R9's steady-traffic
-  case is not run at the top.
+  burst, because the HBM slave sees every strobe set.
+- The hand-over's corner cases (an errored side frame open at the join, a
+  side frame still in the append FIFO, joins of two classes in one cycle, a
+  bad block at the epoch boundary, the cases of the ordering models' findings
+  5 to 7) have no directed top-level test yet.
 - In ``deep_slverr_intact`` the flagged frames are counted and bounded, but
   which frames were flagged is not predicted from the errored burst.
 - Apart from the ``deep_`` tests, the tests above run with

@@ -10,11 +10,11 @@ STALL_FIX := 's/^  FWL_FULL: 0;/  FWL_FULL: 1;/'
 SKIP_FIX  := 's/^  SKIP_END: 0;/  SKIP_END: 1;/'
 FIXED     := $(STALL_FIX) $(SKIP_FIX)
 
-SPEC_RUNS    := pipe_spec
+SPEC_RUNS    := pipe_spec pipe_near
 FIXED_RUNS   := msg_fixed msg_fixed_range msg_fixed_release
 WITNESS_RUNS := msg_drain_committed msg_skip_to_next_block msg_bready_stall \
                 pipe_open_at_eof pipe_no_eof_guard pipe_join_stored_only pipe_no_epoch_gate \
-                pipe_exit_before_join pipe_lock_to_append \
+                pipe_exit_before_join pipe_lock_to_append pipe_boundary_prev \
                 msg_exit_ignores_open msg_writer1_ignores_lock msg_no_failed_list
 
 .PHONY: all spec fixed witness pipe_four_frames $(SPEC_RUNS) $(FIXED_RUNS) $(WITNESS_RUNS)
@@ -31,6 +31,10 @@ witness: $(WITNESS_RUNS)
 # the fixed runs below are the message model of the specification.
 pipe_spec:
 	$(RUN) $(PIPE) $@ $(BUILD) pass
+# The hand-over is allowed in any state of the ring, so order does not depend
+# on the caught-up bit, which only keeps the side run short.
+pipe_near:
+	$(RUN) $(PIPE) $@ $(BUILD) pass 's/^  NEAR: 0;/  NEAR: 1;/'
 
 # WITH THE FIXES THE DESIGN TAKES
 msg_fixed:
@@ -66,6 +70,8 @@ pipe_exit_before_join:
 	$(RUN) $(PIPE) $@ $(BUILD) "at most one hand-over in progress" $(FOUR_FRAMES) 's/^  EXIT_JOINED: 1;/  EXIT_JOINED: 0;/'
 pipe_lock_to_append:
 	$(RUN) $(PIPE) $@ $(BUILD) "finds its class tail held by writer" 's/^  LOCK_APPEND: 0;/  LOCK_APPEND: 1;/'
+pipe_boundary_prev:
+	$(RUN) $(PIPE) $@ $(BUILD) "outside the epoch of the class list" 's/^  BOUNDARY: 1;/  BOUNDARY: 0;/'
 msg_exit_ignores_open:
 	$(RUN) $(MSG) $@ $(BUILD) "stays in spill mode" $(FIXED) 's/spill\[c\] & sent\[c\] = ret\[c\] & !ring_open\[c\]/spill[c] \& sent[c] = ret[c]/'
 msg_writer1_ignores_lock:

@@ -282,6 +282,7 @@ module tb_top;
   `include "tb_reg_walk.svh"
   `include "tb_span_tests.svh"
   `include "tb_handover_tests.svh"
+  `include "tb_handover_cases.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -310,6 +311,7 @@ module tb_top;
     foreach (reg_test_names[i]) if (reg_test_names[i] == test_name) known = 1'b1;
     foreach (span_test_names[i]) if (span_test_names[i] == test_name) known = 1'b1;
     foreach (handover_test_names[i]) if (handover_test_names[i] == test_name) known = 1'b1;
+    foreach (handover_case_tests[i]) if (handover_case_tests[i] == test_name) known = 1'b1;
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $finish;

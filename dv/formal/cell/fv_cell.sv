@@ -82,6 +82,8 @@ module fv_cell
     .o_wr1_ready   (wr1_ready),
     .i_wr1_beat    (wr1_beat),
     .o_wr1_append  (wr1_append),
+    .i_join        ('0),
+    .o_epoch       (),
     .i_deq_valid   (i_deq_valid),
     .i_deq_class   (i_deq_class),
     .o_deq_ready   (deq_ready),
@@ -91,6 +93,7 @@ module fv_cell
     .o_class_ready (class_ready),
     .o_head_bytes  (head_bytes),
     .o_class_cells (class_cells),
+    .o_main_cells  (),
     .o_free_cells  (free_cells),
     .i_ext_resv    (ext_resv),
     .o_avail_cells (avail)

@@ -56,6 +56,7 @@ package gtm_cell_ref_pkg;
   class cell_ref;
     int num_cells;
     int frame_cells;
+    int tail_cells;  // pre-allocated empty tails, never free
 
     // Frames after EOF in EOF order, per class, until dequeued
     entry_t queue[NUM_CLASSES][$];
@@ -100,9 +101,10 @@ package gtm_cell_ref_pkg;
     int wr1_err_read;
     int wr1_append_latency;  // most cycles from a writer-1 EOF to its o_wr1_append
 
-    function new(int cells, int frame);
+    function new(int cells, int frame, int tails);
       num_cells   = cells;
       frame_cells = frame;
+      tail_cells  = tails;
       reset();
     endfunction
 
@@ -114,7 +116,7 @@ package gtm_cell_ref_pkg;
       scrap_start.delete();
       scrap_cells.delete();
       read_index  = 0;
-      free        = num_cells - NUM_CLASSES;
+      free        = num_cells - tail_cells;
       held        = '{default: 0};
       wr0_written = 0;
       wr0_open    = 1'b0;
