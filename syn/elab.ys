@@ -16,7 +16,7 @@ design -reset
 # The macros and the ICG cell are read as blackboxes.
 log ELAB_VIEW_BEGIN asap7
 read_slang --keep-hierarchy --top gtm_top -D GTM_ASAP7 -f rtl/gtm.f \
-  dv/unit/ram/asap7_macros.sv \
+  dv/unit/ram/asap7_macros.sv dv/unit/ram/asap7_icg.sv \
   --blackboxed-module fakeram7_256x256 \
   --blackboxed-module fakeram7_64x256 \
   --blackboxed-module fakeram7_2048x39 \
