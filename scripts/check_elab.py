@@ -220,11 +220,13 @@ def main():
         if cells == 0:
             fail_list(findings, "empty netlist", view, "")
         print(f"{view} view: {cells} cells, {len(latches)} latches")
+        waived = {}
         for latch in latches:
             module = latch.split("/")[0].split("$")[0]
-            reason = LATCH_WAIVERS[view].get(module)
-            if reason:
-                print(f"  waived latch {latch}: {reason}")
+            if LATCH_WAIVERS[view].get(module):
+                waived[module] = waived.get(module, 0) + 1
+        for module, count in waived.items():
+            print(f"  {count} waived latches in {module}: {LATCH_WAIVERS[view][module]}")
 
     # One line per net, however many of its bits are affected
     grouped = {}
