@@ -93,6 +93,13 @@ module gtm_sched
   logic                    fifo_pop_valid;
   logic                    fifo_pop;
   gtm_beat_t               fifo_head;
+
+  // The epoch bit only matters in pool B, so the FIFO does not store it
+  localparam int FIFO_W = $bits(gtm_beat_t) - 1;
+  localparam int DATA_POS = $bits(i_rd_beat.data);
+
+  logic [FIFO_W-1:0]       push_word;
+  logic [FIFO_W-1:0]       pop_word;
   logic [FIFO_CNT_W-1:0]   fifo_count;
   logic [FIFO_CNT_W-1:0]   eofs_r;
   logic [FIFO_CNT_W-1:0]   eofs_nxt;
@@ -238,8 +245,16 @@ module gtm_sched
   assign o_rd_en = rd_en_r;
 
   // TRANSMIT FIFO
+  assign push_word = {i_rd_beat[$bits(gtm_beat_t)-1:DATA_POS+1], i_rd_beat.data};
+
+  always_comb begin
+    fifo_head       = '0;
+    fifo_head.data  = pop_word[DATA_POS-1:0];
+    fifo_head[$bits(gtm_beat_t)-1:DATA_POS+1] = pop_word[FIFO_W-1:DATA_POS];
+  end
+
   gtm_fifo #(
-    .WIDTH      ($bits(gtm_beat_t)),
+    .WIDTH      (FIFO_W),
     .DEPTH      (FIFO_DEPTH),
     .NEVER_FULL (1'b1)
   ) u_fifo (
@@ -247,10 +262,10 @@ module gtm_sched
     .i_rst_n      (i_rst_n),
     .i_push_valid (i_rd_valid),
     .o_push_ready (fifo_push_ready),
-    .i_push_data  (i_rd_beat),
+    .i_push_data  (push_word),
     .o_pop_valid  (fifo_pop_valid),
     .i_pop_ready  (fifo_pop),
-    .o_pop_data   (fifo_head),
+    .o_pop_data   (pop_word),
     .o_count      (fifo_count)
   );
 
