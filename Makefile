@@ -19,6 +19,7 @@ all: lint elab test
 lint:
 	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) --top-module gtm_top rtl/lint_waivers.vlt
 	slang --top gtm_top -f $(RTL_F) --quiet
+	python3 scripts/check_regs_header.py
 
 # ELABORATION CHECKS
 elab:

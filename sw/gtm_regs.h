@@ -267,7 +267,7 @@
 #define GTM_POOL_A_FREE_POOL_A_FREE_MASK        0x1FFFu
 
 #define GTM_POOL_B_FREE                         0x0614u
-#define GTM_POOL_B_FREE_RESET                   0x00000FF8u
+#define GTM_POOL_B_FREE_RESET                   0x00000FF0u
 #define GTM_POOL_B_FREE_POOL_B_FREE_SHIFT       0u
 #define GTM_POOL_B_FREE_POOL_B_FREE_MASK        0x1FFFu
 

@@ -89,7 +89,7 @@
     add_reg("SPILL_MODE", 16'h0608, ACC_RO, 32'h1FF, 32'h0);
     add_reg("SEG_USED", 16'h060C, ACC_RO, 32'h7FF, 32'h0);
     add_reg("POOL_A_FREE", 16'h0610, ACC_RO, 32'h1FFF, 32'd4088);
-    add_reg("POOL_B_FREE", 16'h0614, ACC_RO, 32'h1FFF, 32'd4088);
+    add_reg("POOL_B_FREE", 16'h0614, ACC_RO, 32'h1FFF, 32'd4080);
     add_reg("L2S_TOTAL", 16'h0618, ACC_RO, 32'hFFFF_FFFF, 32'h0);
     add_reg("S2L_TOTAL", 16'h061C, ACC_RO, 32'hFFFF_FFFF, 32'h0);
     add_reg("S2L_HEADROOM", 16'h0620, ACC_RO, 32'hFFFF_FFFF, 32'd12_284_816);

@@ -77,7 +77,7 @@
     expect_word("SPILL_MODE", REG_SPILL_MODE, 32'h0);
     expect_word("SEG_USED", 16'h060C, 32'h0);
     expect_word("POOL_A_FREE", REG_POOL_A_FREE, 32'd4088);
-    expect_word("POOL_B_FREE", REG_POOL_B_FREE, 32'd4088);
+    expect_word("POOL_B_FREE", REG_POOL_B_FREE, 32'd4080);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       expect_word($sformatf("L2S_USE[%0d]", c), REG_L2S_USE + 16'(4 * c), 32'h0);
       expect_word($sformatf("S2L_USE[%0d]", c), 16'h0660 + 16'(4 * c), 32'h0);
