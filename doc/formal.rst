@@ -3,7 +3,7 @@ Formal proofs
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
-class and append progress in the cell pool, and occupancy and data order of
+tail and append progress in the cell pool, and occupancy and data order of
 the FIFO wrapper. Cell conservation is checked only to a bounded depth.
 ``make formal`` runs every task of
 every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
@@ -147,9 +147,11 @@ Cell pool
 
 The harness ``dv/formal/cell/fv_cell.sv`` drives one ``gtm_cell`` at 32
 cells, four a class, with both writers and frames of at most four cells
-(``FRAME_CELLS`` 4). Payloads and byte counts are fixed, and the RAM model in
-``dv/formal/cell`` stores only the narrow arrays, because data never steers
-the pool. The environment follows the rules of the design notes:
+(``FRAME_CELLS`` 4). Sixteen of the cells are the main and side tails of the
+eight classes, so 16 are free after reset. Payloads and byte counts are fixed,
+and the RAM model in ``dv/formal/cell`` stores only the narrow arrays, because
+data never steers the pool. The environment follows the rules of the design
+notes:
 
 - Every frame runs from SOF to EOF on its writer. Writer 1 may change class
   at any beat, with at most one open frame a class, and holds an offered beat
@@ -159,6 +161,11 @@ the pool. The environment follows the rules of the design notes:
   carries the rest of every open writer-1 frame, as the spill unit does.
 - The spill exit rule: no writer-0 SOF of a class that has a writer-1 frame
   between its SOF and ``o_wr1_append``.
+- No writer-1 SOF of a class while a writer-0 frame of that class is open.
+  The pool has no class lock any more, so this rule now comes from the
+  environment. In the system it follows from spill mode and the epoch rule.
+- The hand-over is tied off: ``i_join`` is held low and every beat carries
+  epoch 0, so no frame goes to a side tail and no join is taken.
 - The reader dequeues any class with a complete frame and enables reads in
   any cycle. Reset may come in any cycle.
 
@@ -169,11 +176,12 @@ the pool. The environment follows the rules of the design notes:
      - Assertion
      - Task
    * - Conservation: free cells, cells waiting for release and every class's
-       cells plus its unwritten tail add up to the pool, the free count
-       equals the two banks, no class is open on both writers, the unwritten
-       cells are distinct, every allocation finds a ready cell, the free count
-       never exceeds 24, no read meets a blocked bank, no write queue or
-       scrap record overflows
+       cells plus its two unwritten cells (main and side tail, or the next
+       cell of the frame open on that tail) add up to the pool, the free count
+       equals the two banks, no main tail is open on both writers, the 16
+       unwritten cells are distinct, every allocation finds a ready cell, the
+       free count never exceeds 16, no read meets a blocked bank, no write
+       queue or scrap record overflows
      - ``a_conservation``, ``a_free_banks``, ``a_open_exclusive``,
        ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
        ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
@@ -181,11 +189,19 @@ the pool. The environment follows the rules of the design notes:
    * - The cell count and the free count alone (the first two above)
      - ``a_count``, ``a_count_banks``
      - ``cell_cell_count``
-   * - One writer per class: no class has frames of both writers between SOF
-       and append, no class is open on both writers, and no writer-1 beat is
-       taken while writer 0 holds its class
-     - ``a_one_writer``, ``a_open_one_writer``, ``a_wr1_not_on_wr0``
+   * - One writer per tail from SOF to EOF beat: no class is open on both
+       writers, the pool never has the main tail of a class open on both
+       writers, no writer-1 SOF is taken while the pool has a writer-0 main
+       frame of the class open, and no writer-0 main SOF is taken while the
+       pool has a writer-1 frame of the class open
+     - ``a_open_one_writer``, ``a_main_one_writer``, ``a_wr1_not_on_wr0``,
+       ``a_wr0_not_on_wr1``
      - ``cell_cell_writer``
+   * - The side state keeps its reset values under the tie-off (list epochs,
+       side and run-head tails, run counts, side cells, join requests, hop
+       marks, and no writer-0 side frame)
+     - ``a_side_quiet``
+     - all four
    * - Progress: every frame of either writer is appended at most 24 cycles
        after its EOF, a frame leaves the append FIFO only by its append, and
        the append FIFO always has room for an EOF
@@ -195,10 +211,27 @@ the pool. The environment follows the rules of the design notes:
 
 The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
 The writer proof watches one class, given on a free input that stays fixed,
-so it holds for every class. The hand-over of the design notes (side runs and
-the join) is not in the RTL yet, so none of these proofs covers it. It
-replaces the class lock by a per-tail rule, so the writer proof will then
-watch the main and side tails of the class instead of the lock.
+so it holds for every class.
+
+The hand-over (side runs, the join and the hop cell) is not covered by any
+cell proof. With ``i_join`` low and one epoch, the side tails sit unused at
+their reset cells, so conservation counts them but never sees a side run
+move, and the writer proof never sees a side tail held. Driving ``i_join``
+and the epochs freely needs the join rules of the spill unit in the
+environment (a join only after the last older frame, one request a
+hand-over) and the doubled SOF count in the admission rule, and we have not
+written them yet. The simulation checker below does follow the hand-over.
+
+The writer proof used to show that no class has frames of both writers
+between SOF and append (``a_one_writer``). That rule went with the class
+lock. A writer now holds a tail only from SOF to EOF beat, and a writer-1
+frame may start while a writer-0 frame of its class waits in the append FIFO,
+so the property was removed, as was ``a_wr1_not_on_wr0`` in its old form (no
+writer-1 beat while writer 0 has a frame between SOF and append). Note that
+``a_wr1_not_on_wr0`` now checks the pool's own open state against an
+environment rule. With that rule removed, the pool lets writer 1 onto a main
+tail held by writer 0, and the task fails ``a_wr1_not_on_wr0`` at step 2 as a
+bounded check.
 
 Cut points
 ^^^^^^^^^^
@@ -236,11 +269,10 @@ Both proofs close by k-induction with k = 1. The assertions are placed in
 ``always_comb`` blocks so that each one checks the current state. The
 invariants are proved with the properties:
 
-- Writer: the class lock count equals the frames of both writers between SOF
-  and append, the lock owner is the writer that has them, the open flags of
-  the pool match the harness, each writer's frames are its open frame plus
-  those waiting in the append FIFO, and the busy count the environment keeps
-  from ``o_wr1_append`` equals the frames of writer 1 plus a pending report.
+- Writer: the open flags of the pool match the harness, each writer's frames
+  are its open frame plus those waiting in the append FIFO, and the busy
+  count the environment keeps from ``o_wr1_append`` equals the frames of
+  writer 1 plus a pending report. The side state is held by ``a_side_quiet``.
   An earlier version counted the waiting frames from the FIFO's stored words
   instead of taking the FIFO facts above, and did not finish in 15 minutes.
 - Progress: each bank queue holds at most seven entries, its head has waited
@@ -252,6 +284,10 @@ invariants are proved with the properties:
   bank has seen at most its age in writes since. A frame is therefore done
   by age 22, the frame ahead of it is older and left earlier, and it leaves
   by age 24. The append FIFO holds at most 24 frames.
+
+Both also need ``a_side_quiet``. Without it the induction step may start from
+a state with a join request pending, which the tied-off inputs never reach,
+and the progress proof was left undecided.
 
 Conservation
 ^^^^^^^^^^^^
@@ -277,7 +313,7 @@ would need:
 ``abc pdr`` on an earlier form of the harness, in which writer 1 did not
 interleave classes, ran for four minutes without converging (it had reached
 frame 7) and was stopped. The reachable diameter is not known. By reasoning
-it is at least 25 cycles, because the pool leaves reset with 24 free cells and
+it is at least 17 cycles, because the pool leaves reset with 16 free cells and
 takes at most one a cycle. The bound reaches neither a full pool nor, by the
 pipeline latencies of write, append, dequeue and read, the release of a cell
 that was read. A bound near the diameter is out of reach for this harness.
@@ -295,7 +331,8 @@ bounded checks from reset.
    * - Fault (deliberate, in a copy)
      - Task
      - First failing assertion (step)
-   * - Writer 1 never waits for a class held by writer 0
+   * - Writer 1 never waits for a class held by writer 0 (class lock, since
+       removed from the RTL)
      - ``cell_cell_writer``, depth 8
      - ``a_wr1_not_on_wr0`` (2)
    * - The free count misses the release of a scrapped cell
@@ -306,7 +343,10 @@ bounded checks from reset.
      - ``a_pop_is_append`` (3)
 
 With only ``a_free_bound`` asserted, as before the conservation assertions
-moved into the harness, the second fault passed a check to depth 9.
+moved into the harness, the second fault passed a check to depth 9. These
+faults were run before the hand-over and have not been repeated on the
+current RTL. The first has no counterpart now. On the current RTL, the
+harness that counted one tail a class failed ``a_conservation`` at step 1.
 
 Bank allocator
 ^^^^^^^^^^^^^^
@@ -351,15 +391,18 @@ Simulation checkers
   staging beat, that ``ring_r`` equals the charge seen on the ports, and that
   a quiet class leaves spill mode within two cycles.
 - ``gtm_cell_sva`` checks in every ``gtm_cell`` that the free cells, the cells
-  waiting for release and the class counts (each plus its tail) add up to the
-  pool (``p_conservation``), that the free count stays below the pool less the
-  tails, that no class has frames of both writers between SOF and append or is
-  open on both, that no writer-1 beat is taken while writer 0 holds its class,
-  that every frame is appended at most 24 cycles after its EOF
-  (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
+  waiting for release and the class counts (side runs included, each plus one
+  tail a writer, so two in pool B) add up to the pool (``p_conservation``),
+  that the free count stays below the pool less the tails, that no main tail
+  is open on both writers and no SOF of either writer finds its main tail
+  open on the other, that every frame is appended at most 24 cycles after its
+  EOF (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
   append by one cycle. It reads the scrap count, the two release strobes and
   the append FIFO head inside the pool, and keeps the waiting EOFs in a queue,
-  because frames are appended in EOF order.
+  because frames are appended in EOF order. A join entry leaving the append
+  FIFO is not an EOF, so it is skipped. An ingress frame counts as on the main
+  tail while the epoch of its SOF equals ``o_epoch`` of its class, which also
+  moves a side frame open at its join to the main tail.
 
 The ring account of the checker is kept in charge, not in frames, because the
 spill unit may return a skipped run of several frames at once and a segment
@@ -418,10 +461,11 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` ran the proofs three at a time on a shared machine with about
-13 runnable jobs on 8 cores, so the times, which are wall times from that
-one run, are slower than on an idle machine. The whole target took 5 min 39 s
-(372 s of CPU).
+``make formal`` ran the proofs three at a time on a shared machine with a load
+of about 14 on 8 cores (a Verilator build ran beside it), so the times, which
+are wall times from that one run, are slower than on an idle machine. The
+whole target took 6 min 18 s. The cell proofs ran with the hand-over tied
+off, as described above.
 
 .. list-table::
    :header-rows: 1
@@ -433,31 +477,31 @@ one run, are slower than on an idle machine. The whole target took 5 min 39 s
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 73 s
+     - 76 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 9 s
+     - 23 s
    * - ``cell_alloc``
      - smtbmc yices
      - proved, k-induction with k = 6
-     - 70 s
+     - 89 s
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 6
-     - 125 s
+     - 100 s
    * - ``cell_cell_count``
      - smtbmc bitwuzla
      - bounded, depth 8
-     - 119 s
+     - 156 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 12 s
+     - 17 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 253 s
+     - 273 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
@@ -469,4 +513,4 @@ one run, are slower than on an idle machine. The whole target took 5 min 39 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 3 s
+     - 2 s

@@ -33,7 +33,7 @@ module fv_cell
   localparam int AGE_LIMIT = 2;  // of gtm_cell_bank
 
   // Fields of a pend_t entry of gtm_cell, from the top
-  localparam int PEND_W = CLASS_W + 2 + LEN_W + IDX_W + 2 * SEQ_W;
+  localparam int PEND_W = CLASS_W + 4 + CELL_CNT_W + 2 * (LEN_W + IDX_W + SEQ_W);
   localparam int PEND_CLS_LSB = PEND_W - CLASS_W;
   localparam int PEND_WRITER = PEND_CLS_LSB - 1;
   localparam int PEND_SEQ1_LSB = 0;
@@ -201,6 +201,12 @@ module fv_cell
         assume (int'(avail) >= 2 * FRAME_CELLS);
       end
 
+      // The pool has no class lock, so writer 1 must not start a class
+      // while its ingress frame is open. Spill mode keeps them apart.
+      if (i_wr1_valid && i_wr1_sof) begin
+        assume (!(wr0_open_r && wr0_cls_r == i_wr1_cls));
+      end
+
       // handshakes hold until taken
       if (wr1_wait_r) begin
         assume (i_wr1_valid);
@@ -219,8 +225,7 @@ module fv_cell
 
   // FRAMES FROM SOF TO APPEND
   // Counted per writer and class from the accepted SOF to the append that
-  // takes the frame off the append FIFO, which is also when the pool's
-  // class lock lets go of it.
+  // takes the frame off the append FIFO
   logic [NUM_CLASSES-1:0][HOLD_W-1:0] hold0_r;
   logic [NUM_CLASSES-1:0][HOLD_W-1:0] hold1_r;
   logic                               append;
@@ -354,30 +359,37 @@ module fv_cell
   // CONSERVATION
   // Written here rather than taken from gtm_cell, because read_slang
   // defines SYNTHESIS and so drops the RTL's own formal assertions. Every
-  // cell is free, waiting for release, in a class list or open frame, or the
-  // one unwritten cell each class holds.
+  // cell is free, waiting for release, in a class list, side run or open
+  // frame, or one of the two unwritten cells each class holds (main and
+  // side tail, or the next cell of the frame open on that tail).
+  localparam int TAILS = 2 * NUM_CLASSES;
+
   logic [CELL_CNT_W+3:0]             cells_total;
-  logic [NUM_CLASSES-1:0][IDX_W-1:0] unwritten_cell;
+  logic [TAILS-1:0][IDX_W-1:0]       unwritten_cell;
   logic                              unwritten_distinct;
   logic [NUM_CLASSES-1:0]            pool_wr0_open;
+  logic [NUM_CLASSES-1:0]            pool_wr0_main;
 
   always_comb begin
     cells_total = (CELL_CNT_W+4)'(free_cells) + (CELL_CNT_W+4)'(u_dut.scrap_held)
                 + (CELL_CNT_W+4)'(u_dut.rd_rel_valid) + (CELL_CNT_W+4)'(u_dut.scrap_rel_valid);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pool_wr0_open[c] = u_dut.wr0_open_r && u_dut.wr0_class_r == CLASS_W'(c);
+      pool_wr0_main[c] = pool_wr0_open[c] && !u_dut.wr0_side_r;
       if (u_dut.wr1_open_r[c]) begin
         unwritten_cell[c] = u_dut.wr1_next_r[c];
-      end else if (pool_wr0_open[c]) begin
+      end else if (pool_wr0_main[c]) begin
         unwritten_cell[c] = u_dut.wr0_next_r;
       end else begin
         unwritten_cell[c] = u_dut.wtail_r[c];
       end
-      cells_total += (CELL_CNT_W+4)'(class_cells[c]) + 1'b1;
+      unwritten_cell[NUM_CLASSES + c] = (pool_wr0_open[c] && u_dut.wr0_side_r)
+                                      ? u_dut.wr0_next_r : u_dut.stail_r[c];
+      cells_total += (CELL_CNT_W+4)'(class_cells[c]) + (CELL_CNT_W+4)'(2);
     end
     unwritten_distinct = 1'b1;
-    for (int i = 0; i < NUM_CLASSES; i++) begin
-      for (int j = i + 1; j < NUM_CLASSES; j++) begin
+    for (int i = 0; i < TAILS; i++) begin
+      for (int j = i + 1; j < TAILS; j++) begin
         if (unwritten_cell[i] == unwritten_cell[j]) begin
           unwritten_distinct = 1'b0;
         end
@@ -385,9 +397,27 @@ module fv_cell
     end
   end
 
+  // HAND-OVER TIED OFF
+  // i_join is low and every beat carries epoch 0, so the side state keeps
+  // its reset values. Asserted in every task, which also gives induction
+  // the facts it needs.
+  logic side_quiet;
+
+  always_comb begin
+    side_quiet = u_dut.epoch_r == '0 && u_dut.join_pend_r == '0 && !u_dut.wr0_side_r
+              && u_dut.side_started_r == '0 && u_dut.hop_pend_r == '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      side_quiet &= u_dut.stail_r[c] == IDX_W'(NUM_CLASSES + c)
+                 && u_dut.rhead_r[c] == IDX_W'(NUM_CLASSES + c)
+                 && u_dut.run_frames_r[c] == '0 && u_dut.side_cells_r[c] == '0;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
+      a_side_quiet: assert (side_quiet);
+
 `ifdef FV_COUNT
       a_count: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
       a_count_banks: assert (free_cells == CELL_CNT_W'(u_dut.bank_free[0])
@@ -398,10 +428,10 @@ module fv_cell
       a_conservation: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
       a_free_banks: assert (free_cells == CELL_CNT_W'(u_dut.bank_free[0])
                                           + CELL_CNT_W'(u_dut.bank_free[1]));
-      a_open_exclusive: assert ((pool_wr0_open & u_dut.wr1_open_r) == '0);
+      a_open_exclusive: assert ((pool_wr0_main & u_dut.wr1_open_r) == '0);
       a_unwritten_distinct: assert (unwritten_distinct);
       a_alloc_ready: assert (!u_dut.wr_go || u_dut.ready_valid[u_dut.alloc_bank]);
-      a_free_bound: assert (int'(free_cells) <= NUM_CELLS - NUM_CLASSES);
+      a_free_bound: assert (int'(free_cells) <= NUM_CELLS - TAILS);
       for (int b = 0; b < 2; b++) begin
         assert (!u_dut.bank_read[b] || !u_dut.bank_block[b]);  // a_read_allowed
         assert (!u_dut.push[b] || bank_count[b] != 4'd8);      // a_queue_room
@@ -411,22 +441,23 @@ module fv_cell
 `endif
 
 `ifdef FV_WRITER
-      // The class is free, so what holds for it holds for every class
-      a_one_writer: assert (hold0_r[i_class] == '0 || hold1_r[i_class] == '0);
+      // The class is free, so what holds for it holds for every class. A
+      // tail is held from the SOF beat to the EOF beat.
       a_open_one_writer: assert (!(wr0_open_r && wr0_cls_r == i_class && wr1_open_r[i_class]));
-      if (wr1_take && i_wr1_cls == i_class) begin
-        a_wr1_not_on_wr0: assert (hold0_r[i_class] == '0);
+      a_main_one_writer: assert (!(pool_wr0_main[i_class] && u_dut.wr1_open_r[i_class]));
+      if (wr1_sof && i_wr1_cls == i_class) begin
+        a_wr1_not_on_wr0: assert (!pool_wr0_main[i_class]);
+      end
+      if (wr0_sof && i_wr0_cls == i_class && !u_dut.wr0_side) begin
+        a_wr0_not_on_wr1: assert (!u_dut.wr1_open_r[i_class]);
       end
 
-      // Invariants: the class lock, the open flags and the frames waiting in
-      // the append FIFO agree with the frames counted here.
+      // Invariants: the open flags and the frames waiting in the append
+      // FIFO agree with the frames counted here.
       a_pend_count: assert (int'(pend_count) <= PEND_DEPTH);
       a_wr0_open: assert (u_dut.wr0_open_r == wr0_open_r
                           && (!wr0_open_r || u_dut.wr0_class_r == wr0_cls_r));
       a_wr1_open: assert (u_dut.wr1_open_r[i_class] == wr1_open_r[i_class]);
-      a_lock_count: assert (u_dut.lock_cnt_r[i_class] == hold0_r[i_class] + hold1_r[i_class]);
-      a_lock_owner: assert ((hold0_r[i_class] == '0 || !u_dut.lock_owner_r[i_class])
-                            && (hold1_r[i_class] == '0 || u_dut.lock_owner_r[i_class]));
       a_wr1_busy: assert (wr1_busy_r[i_class]
                           == hold1_r[i_class] + HOLD_W'(u_dut.wr1_append_r.valid
                                                         && u_dut.wr1_append_r.cls == i_class));

@@ -34,6 +34,7 @@ bind gtm_adm gtm_adm_order_sva #(
 
 bind gtm_cell gtm_cell_sva #(
   .NUM_CELLS   (NUM_CELLS),
+  .NUM_WRITERS (NUM_WRITERS),
   .FRAME_CELLS (FRAME_CELLS)
 ) u_cell_sva (
   .i_clk           (i_clk),
@@ -44,6 +45,7 @@ bind gtm_cell gtm_cell_sva #(
   .o_wr1_ready     (o_wr1_ready),
   .i_wr1_beat      (i_wr1_beat),
   .o_wr1_append    (o_wr1_append),
+  .o_epoch         (o_epoch),
   .o_class_cells   (o_class_cells),
   .o_free_cells    (o_free_cells),
   .scrap_held      (scrap_held),
@@ -51,5 +53,6 @@ bind gtm_cell gtm_cell_sva #(
   .scrap_rel_valid (scrap_rel_valid),
   .append          (append),
   .append_cls      (pend_head.cls),
-  .append_writer   (pend_head.writer)
+  .append_writer   (pend_head.writer),
+  .append_join     (pend_head.join_entry)
 );
