@@ -444,6 +444,13 @@ two checks of a writer-1 SOF on a held class were also removed from that copy.
 With the third fault, ``pressure_b`` and ``random_s_1`` stop earlier on the
 bench's own head-length check.
 
+After the cell checker was changed for the hand-over we ran the top-level
+tests ``smoke``, ``handover_exit_60`` and ``handover_join_before_append``
+with every checker bound. No checker and no assertion of ``gtm_cell`` fired.
+``smoke`` passes. The other two fail on their own listed known failures, and
+each leaves spill mode once by a hand-over. The unit and other top-level runs
+above have not been repeated with the changed checker.
+
 Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
