@@ -5,7 +5,9 @@
   import "DPI-C" function int gtm_header_count();
   import "DPI-C" function int gtm_header_const(input string name);
 
-  localparam int APB_WAIT_STATES = 1;  // every transfer, register map section
+  localparam int APB_WAIT_STATES = 1;  // every transfer but a counter read, APB timing section
+  localparam int APB_COUNTER_READ_WAIT_STATES = 4;
+  bit check_waits = 1'b0;
   localparam int EVENT_READ_CYCLES = 4;  // events this old are in a counter read
   localparam int RX_EVENT_LAG = 8;  // receive tlast to its counter event, at most
 
@@ -149,6 +151,16 @@
       tb_error($sformatf("apb: %s of %h (data %h strobe %b) gave PSLVERR %b, expected %b",
                          write ? "write" : "read", addr, wdata, strb, slverr, expect_err));
     if (!write && $isunknown(rdata)) tb_error($sformatf("apb: read of %h returned X", addr));
+    if (check_waits) begin
+      int expected = APB_WAIT_STATES;
+      foreach (reg_table[i]) begin
+        if (!write && reg_table[i].access == ACC_CNT && (addr == reg_table[i].addr || addr == reg_table[i].addr + 16'd4))
+          expected = APB_COUNTER_READ_WAIT_STATES;
+      end
+      if (u_apb.last_waits != expected)
+        tb_error($sformatf("apb: %s of %h took %0d wait states, expected %0d", write ? "write" : "read", addr,
+                           u_apb.last_waits, expected));
+    end
   endtask
 
   task automatic expect_value(string name, logic [15:0] addr, logic [31:0] expected);
@@ -261,6 +273,7 @@
     build_reg_table();
     u_apb.min_waits = 1 << 30;
     u_apb.max_waits = 0;
+    check_waits     = 1'b1;
     if (irq !== 1'b0) tb_error("o_irq is not low after reset");
     check_reset_values("after reset");
     foreach (reg_table[i]) begin
@@ -275,9 +288,10 @@
     check_strobes();
     // Nothing written above may have stuck, whatever address it aliased to
     check_reset_values("after the sweep");
-    if (u_apb.min_waits != APB_WAIT_STATES || u_apb.max_waits != APB_WAIT_STATES)
-      tb_error($sformatf("APB wait states from %0d to %0d, the map gives exactly %0d", u_apb.min_waits,
-                         u_apb.max_waits, APB_WAIT_STATES));
+    check_waits = 1'b0;
+    if (u_apb.min_waits != APB_WAIT_STATES || u_apb.max_waits != APB_COUNTER_READ_WAIT_STATES)
+      tb_error($sformatf("APB wait states from %0d to %0d, the map gives %0d and %0d for counter reads",
+                         u_apb.min_waits, u_apb.max_waits, APB_WAIT_STATES, APB_COUNTER_READ_WAIT_STATES));
     $display("reg map: %0d registers and counter words, %0d counters, %0d unmapped addresses, %0d APB transfers, wait states %0d to %0d",
              reg_table.size(), counters, unmapped_addrs.size(), u_apb.accesses, u_apb.min_waits,
              u_apb.max_waits);
