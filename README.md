@@ -118,27 +118,27 @@ quoted as written.
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.1% lines, 97.8% branches, 30 of 32 cover points hit, on the revision before the hand-over | `make coverage` |
 | Planted faults | 29 of 30 caught and M07 waived, on the revision before the hand-over | `make mutants` |
-| 400 MHz at the slow corner | `gtm_spill` alone +94.9 ps and `gtm_regs` alone +785.0 ps after their rework; `gtm_pfc`, `gtm_adm`, `gtm_cell` and `gtm_sched` met in the whole-top run; the whole top at -119.2 ps before the rework | `make synth` (see below) |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +370.3 ps (layout not passed) | `make synth` (table below) |
 
-Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`), at
-the slow corner, on the revision before the counter, spill and hand-over
-changes. The rows for `gtm_regs` and `gtm_spill` below it are the units alone
-after their rework (`make synth SYN_TOP=<unit>`, the spill unit with
-`SYNTH_HIERARCHICAL=1`).
+Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
+this revision's RTL, timed at the slow corner at 400 MHz on data pins with
+input and output delays on every port. The whole block meets 400 MHz with
++370.3 ps of worst setup slack, in `gtm_spill` (refill to the staging class
+counts, 43 levels). Before the counter and spill rework the same run gave
+971,024 cells and -119.2 ps.
 
-| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
-|---|---|---|---|---|---|
-| `u_adm_l2s` | 21,476 | 2,976 | 0 | 2,988.8 | +1,349.1 |
-| `u_adm_s2l` | 27,197 | 3,420 | 0 | 3,705.2 | +1,083.1 |
-| `u_pfc` | 34,183 | 5,918 | 0 | 4,744.0 | +1,265.5 |
-| `u_pool_a` | 128,192 | 18,921 | 66 | 120,631.7 | +948.5 |
-| `u_pool_b` | 130,085 | 19,186 | 66 | 120,841.2 | +656.8 |
-| `u_regs` | 208,120 | 36,072 | 0 | 29,291.5 | +1,087.2 |
-| `u_sched_local`, `u_sched_span` (each) | 51,335 | 8,650 | 0 | 6,924.3 | +1,264.3 |
-| `u_spill` | 318,846 | 39,475 | 28 | 66,371.1 | -119.2 |
-| whole `gtm_top` | 971,024 | 143,298 | 160 | 362,458 | -119.2 |
-| `gtm_regs` alone, reworked | 29,035 | 4,806 | 3 | | +785.0 |
-| `gtm_spill` alone, reworked | 260,956 | 83,646 | 56 | 61,565 | +94.9 |
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
+|---|---|---|---|---|---|---|
+| `u_adm_l2s` | 21,741 | 2,979 | 0 | 3,010.2 | +1,391.2 | 21 |
+| `u_adm_s2l` | 27,608 | 3,455 | 0 | 3,760.9 | +1,219.3 | 23 |
+| `u_pfc` | 34,472 | 5,918 | 0 | 4,806.6 | +1,313.6 | 23 |
+| `u_pool_a` | 136,471 | 20,252 | 66 | 121,820.6 | +867.4 | 34 |
+| `u_pool_b` | 146,399 | 21,516 | 66 | 123,071.1 | +658.5 | 35 |
+| `u_regs` | 29,166 | 4,806 | 3 | 5,032.4 | +677.3 | 30 |
+| `u_sched_local` | 51,281 | 8,650 | 0 | 6,913.4 | +1,248.4 | 26 |
+| `u_sched_span` | 51,281 | 8,650 | 0 | 6,913.4 | +1,248.8 | 26 |
+| `u_spill` | 263,163 | 42,257 | 28 | 62,047.0 | +370.3 | 43 |
+| whole `gtm_top` | 761,837 | 118,513 | 163 | 337,411.7 | +370.3 | 43 |
 
 No unit has passed `make pnr` yet (see the known issues).
 
@@ -181,9 +181,6 @@ weakness found by probing or reasoning.
 - Top `deep_r5_race` fails: with `RESERVE_CELLS` 144, admission and refill both
   claim cells against an `o_avail_cells` a few cycles old and it reaches -4. No
   frame is lost in the run, and the default of 432 covers it.
-- Timing: `gtm_spill` alone meets 400 MHz in hierarchical synthesis (+94.9 ps).
-  The whole `gtm_top` was last timed before the spill and counter rework, with
-  -119.2 ps in `gtm_spill` (`u_unpack` to `u_rd` reservation, 52 levels).
 - Layout: `make pnr` has not passed on any unit. `gtm_pfc` failed pin
   placement, then hold repair on its input ports, and a routed run did not
   finish. With port delays counted from the clock port, every input path
@@ -193,10 +190,11 @@ weakness found by probing or reasoning.
   rework: the admission charge registers were not reset and their unknown value
   reached the transmit valids. They are reset now, but the netlist has not been
   simulated again.
-- Area: the whole block was 971,024 cells before the rework. The counter store
-  is now 29,035 cells alone. The free-cell allocators (about 15,000 cells each,
-  four of them) and the scheduler transmit FIFOs (about 46,000 cells each) are
-  unchanged.
+- Area: the whole block is 761,837 cells beside 163 macros. The free-cell
+  allocators (about 15,000 cells each, four of them) stay in flops, because
+  each bank takes one allocation and two releases a cycle, and the scheduler
+  transmit FIFOs (about 46,000 cells each) stay in flops because they are read
+  in the cycle they are addressed. The counter store uses 283 clock gates.
 - Formal: cell conservation is only bounded (depth 6, the counts alone depth
   8). Induction needs invariants over every cell's list membership and the
   allocator's search timing, and the reachable diameter (at least 25 cycles)
