@@ -186,10 +186,11 @@ weakness found by probing or reasoning.
   finish. With port delays counted from the clock port, every input path
   loses the clock-tree insertion delay (about 300 ps at WC) to hold. `gtm_sched`
   and `gtm_cell` were not laid out at reduced sizes.
-- `make gate` failed on the netlist synthesized before the spill and counter
-  rework: the admission charge registers were not reset and their unknown value
-  reached the transmit valids. They are reset now, but the netlist has not been
-  simulated again.
+- `make gate` fails on this revision's netlist in Icarus: control outputs,
+  the transmit valids among them, are unknown from cycle 23 (reset ends at
+  16). The earlier netlist showed the same, traced to the admission charge
+  registers, which are now reset, so the unknown value has another source that
+  is not yet found.
 - Area: the whole block is 761,837 cells beside 163 macros. The free-cell
   allocators (about 15,000 cells each, four of them) stay in flops, because
   each bank takes one allocation and two releases a cycle, and the scheduler
