@@ -200,8 +200,10 @@ weakness found by probing or reasoning.
   8). Induction needs invariants over every cell's list membership and the
   allocator's search timing, and the reachable diameter (at least 25 cycles)
   is not reached. The RTL's own `FORMAL` assertions are never proved, because
-  `read_slang` defines `SYNTHESIS`. There is no proof of the hand-over
-  ordering. `make formal` takes about 5.5 minutes.
+  `read_slang` defines `SYNTHESIS`. The cell-pool proofs tie the hand-over
+  inputs off (no join, one epoch), so no proof covers side runs, the join or
+  the hop cell, and there is no proof of the hand-over ordering. `make formal`
+  takes about 6 minutes.
 - Planted faults: three rows (M03, M13, M18) left the table because their lines
   are gone, and three new rows are still to be drawn. M07 is waived with a
   reason and no equivalence proof. The rows were last run before the
@@ -213,6 +215,10 @@ weakness found by probing or reasoning.
   but it is not in CI, because it was not run again on this revision. It takes
   about 23 minutes at `JOBS=2`, mostly building, and no test reaches the cover
   points `cp_reads_max` and `cp_seg_drop`.
+- The long runs (`make test-top-long`) ran on the revision before the
+  hand-over. `lossless_mix_100km` met its data checks but failed on the far
+  end's last PFC frames still in the fiber, and `line_rate_100km` delivered
+  every frame but failed the same way; the testbench fix is not re-run.
 - Counter wrap and tear-free 64-bit reads are tested in the counter store's
   bench only, not at the top. The byte-counter delta width relies on each byte
   source reporting at most one beat a cycle, which an assertion checks.
