@@ -298,8 +298,12 @@ Spill unit
   record-start map of the block holding it, and the refill engine stops at it
   while the class's hand-over has not joined. Each pool B test subtracts the
   unit's own reservations of the last ``AVAIL_LAT`` + 2 cycles from
-  ``i_pb_avail``. Per-class counts of staged frames by epoch
-  and the caught-up bits give the join request in one cycle. Records are placed in 8-lane
+  ``i_pb_avail``. The join request of a class is raised in one cycle once the
+  unit holds no frame of its own epoch of the class: none staged or arriving
+  (per-class counts of staged frames by epoch), none in the packer or open on
+  writer 1, none in the ring up to the epoch boundary (or up to the last packed
+  record when there is none), and none in a read or the unpacker. Neither the
+  near bit nor the exact caught-up bit is used. Records are placed in 8-lane
   groups at the class's lane offset and written row by row into a 32 x 512
   block store. The write engine reads a block back, puts the block header in
   lane 0, and issues the burst with one ``AWID``. The committed pointer moves on

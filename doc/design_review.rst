@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it step by step. A second review of the
 plan added cases S1 to S6, the review of the spill exit by hand-over added H1
 to H10, and a review of the counter store (one register file with per-counter
-deltas and a fold pipeline) added C1 to C7. Each row gives the failing case,
+deltas and a fold pipeline) added C1 to C7. A review of the near rule (M1),
+the epoch boundary and the staged frames at the switch added N1 to N8. Each row gives the failing case,
 its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
@@ -314,7 +315,81 @@ bench's ``tests.txt``.
      - high
      - ``o_caught_up`` is set while the ring is near (read position less than
        64 blocks behind the last packed record). Drain-through keeps the
-       exact condition. This change has not been reviewed yet
+       exact condition. Reviewed with N1 to N8: order does not depend on the
+       near bit as long as drain-through, the join request and the per-class
+       guarantee use exact or epoch-aware conditions, which the RTL does
      - Model ``pipe_near``; spill bench ``handover``, ``handover_60``,
        ``handover_9212``, ``handover_reentry``; top ``handover_exit_60`` to
        ``handover_exit_9212``
+   * - N1
+     - The staged-frame rule of the spill notes named ``o_caught_up`` (the
+       near bit) as the drain-through condition. A frame staged while 61
+       older records were still in the ring would then be appended ahead of
+       them
+     - high
+     - The RTL drains a staged frame only on the exact caught-up condition.
+       The notes now name the exact condition for drain-through and keep the
+       near bit for admission only
+     - Order is checked on every frame in the top ``handover_*`` tests and
+       the spill bench ``handover`` tests
+   * - N2
+     - The design notes built the join request from "the caught-up bits". On
+       the near bit the join would expose the side run while older records
+       were unread, and on the exact bit a class that re-entered spill mode
+       behind its boundary would never join
+     - high
+     - The join request is raised once the unit holds no frame of its own
+       epoch, with the ring counted up to the epoch boundary, which is what
+       the RTL does. The design notes now say so
+     - Models ``pipe_spec`` and ``pipe_near`` (join on the epoch-aware
+       condition); top ``handover_churn``
+   * - N3
+     - After a hand-over ``SPILL_MODE`` reads zero while the ring still holds
+       records, so a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or
+       ``SEG_COUNT`` was accepted and later refill reads went to the new area
+     - high
+     - The three writes are also refused while ``SPILL_MODE.clk_en`` is set,
+       which stays set while any ring holds data or any hand-over has not
+       joined. A ``SEG_COUNT`` write below a segment that an idle class still
+       holds is not refused, which is listed as a known issue
+     - No directed test of a write between hand-over and join yet
+   * - N4
+     - A read error on the block just before a block-aligned epoch boundary
+       finds no kept start map, because only the boundary block's map is
+       kept, so the frames of that block are lost or the class waits for a
+       join that needs them
+     - high
+     - Keep the start map of the block holding the last lane before the
+       boundary
+     - See the known issues
+   * - N5
+     - A class whose first spilled frame fails the drain test for lack of
+       pool B room gets its 152-cell guarantee counted with no free cells
+       behind it, and refill reads inside the guarantee do not test
+       ``i_pb_avail``, so promised cells can run out
+     - high
+     - Reads inside the guarantee and drain-through also need hard room
+     - Top ``deep_r5_full``
+   * - N6
+     - Under load the ring is still up to 64 blocks behind at the hand-over,
+       so frames staged before the switch are packed and written after the
+       spill bit falls (at least 512 bytes a hand-over)
+     - medium
+     - None yet. Keeping those frames on chip needs per-class staging, and
+       stating the weaker property needs the project lead's decision
+     - Top ``handover_exit_*`` (failing, listed)
+   * - N7
+     - "Caught up" names both the exact condition and the near bit, and the
+       two documents define near differently (unread blocks, or blocks
+       behind the last packed record)
+     - low
+     - One exact definition and one near definition, each given once
+     - Not a test matter
+   * - N8
+     - The hand-over bound omitted two exceptions (the room test with the
+       join cell, a dropped SOF) and the refill rate it assumes. With
+       ``REFILL_CELLS`` at 152 a class has at most 19 reads in flight, below
+       line rate at 500 ns, so the lag can stay above 64 blocks
+     - low
+     - State both exceptions and the ``REFILL_CELLS`` condition of the bound
+     - Not a test matter

@@ -36,7 +36,8 @@ cases:
 - the address is not in the tables below (a read returns 0);
 - a write to a read-only register;
 - a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` while any class
-  is spilling (``SPILL_MODE`` not zero);
+  is spilling or the spill unit still holds ring data (``SPILL_MODE`` not
+  zero, its ``clk_en`` bit included);
 - a write that would leave a checked field out of its range, as given in the
   field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152, an alpha
   code above 9, ``LOCAL_RATE`` of 3, ``SEG_COUNT`` of 0 or above 1,024).
@@ -487,7 +488,9 @@ Deep path registers
   31:16, and its bits 15:0 read as zero, because the base is 64 KiB aligned.
   ``HBM_BASE_HI`` holds address bits 39:32.
 - ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` are refused while any
-  class is spilling. ``SEG_COUNT`` takes 1 to 1,024.
+  class is spilling or ``SPILL_MODE.clk_en`` is set. A class that has handed
+  over keeps ring data with its spill bit clear until the join, and
+  ``clk_en`` stays set until then. ``SEG_COUNT`` takes 1 to 1,024.
 - A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
   free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
   stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.
@@ -805,10 +808,10 @@ Requests that meet on one register
      - The bit is set once
    * - A write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` in the
        cycle a class enters spill mode
-     - Decided by ``SPILL_MODE`` in the write cycle. A class that enters spill
-       mode in that same cycle does not refuse the write, and software must
-       only move the ring area while ``SPILL_CTRL.enable`` is clear and
-       ``SPILL_MODE`` reads zero
+     - Decided by ``SPILL_MODE`` (spill bits and ``clk_en``) in the write
+       cycle. A class that enters spill mode in that same cycle does not
+       refuse the write, and software must only move the ring area while
+       ``SPILL_CTRL.enable`` is clear and ``SPILL_MODE`` reads zero
    * - A configuration write while traffic runs
      - The new value drives the units from the cycle in which ``PREADY`` is
        high

@@ -45,7 +45,9 @@ module gtm_regs_cfg
   assign port_cfg[0] = cfg_r.local_port;
   assign port_cfg[1] = cfg_r.span_port;
   assign index       = i_addr[CLASS_IDX_LSB+:CLASS_W];
-  assign spilling    = |i_status.spill_mode;
+  // A class that has handed over still has ring data while its spill bit is
+  // clear, and the spill clock enable stays high until that data is gone.
+  assign spilling    = (|i_status.spill_mode) || i_status.spill_clk_en;
   assign aligned     = (i_addr[CLASS_IDX_LSB-1:0] == '0);
   assign port        = (i_addr[APB_ADDR_W-1:BLOCK_LSB]
                         == ADDR_SPAN_PCP_MAP[APB_ADDR_W-1:BLOCK_LSB]);
