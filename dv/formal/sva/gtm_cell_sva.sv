@@ -1,4 +1,4 @@
-// Cell conservation, one writer per tail and append progress of gtm_cell, bound into every instance.
+// Cell conservation, one writer per tail, append progress and hand-over order of gtm_cell, bound into every instance.
 module gtm_cell_sva
   import gtm_pkg::*;
 #(
@@ -25,7 +25,20 @@ module gtm_cell_sva
   input logic                                   append,
   input logic [CLASS_W-1:0]                     append_cls,
   input logic                                   append_writer,
-  input logic                                   append_join
+  input logic                                   append_join,
+  input logic [NUM_CLASSES-1:0]                 i_join,
+  input logic                                   wr_go,
+  input logic                                   wr_sel,
+  input gtm_beat_t                              wr_beat,
+  input logic [$clog2(NUM_CELLS)-1:0]           wr_cell,
+  input logic                                   push_go,
+  input logic [$clog2(NUM_CELLS)-1:0]           push_cell,
+  input logic                                   rd_issue,
+  input logic [$clog2(NUM_CELLS)-1:0]           rd_issue_cell,
+  input logic [CLASS_W-1:0]                     rd_issue_class,
+  input logic                                   join_go,
+  input logic [CLASS_W-1:0]                     join_class,
+  input logic [NUM_CLASSES-1:0]                 join_pend_r
 );
 
   logic wr1_take;
@@ -110,6 +123,75 @@ module gtm_cell_sva
     end
   end
 
+  // FRAME GENERATIONS
+  // Every join starts a generation of its class. An ingress frame whose
+  // epoch is not the list's belongs to the next one, and a writer-1 frame
+  // always to the list's own. Each cell keeps the generation and class of
+  // its last write, whether a frame starts in it, and whether it is still
+  // unread.
+  int                     list_gen_r[NUM_CLASSES];
+  int                     read_gen_r[NUM_CLASSES];  // of the last frame start read
+  int                     wr0_gen_r;
+  int                     wr1_gen_r[NUM_CLASSES];
+  int                     beat_gen;
+  int                     cell_gen_r[NUM_CELLS];
+  logic [CLASS_W-1:0]     cell_cls_r[NUM_CELLS];
+  logic [NUM_CELLS-1:0]   cell_start_r;
+  logic [NUM_CELLS-1:0]   cell_unread_r;
+  logic [NUM_CLASSES-1:0] wr1_open_pool;
+
+  always_comb begin
+    if (!wr_beat.sof) begin
+      beat_gen = wr_sel ? wr1_gen_r[wr_beat.cls] : wr0_gen_r;
+    end else if (NUM_WRITERS > 1 && !wr_sel && wr_beat.epoch != o_epoch[wr_beat.cls]) begin
+      beat_gen = list_gen_r[wr_beat.cls] + 1;
+    end else begin
+      beat_gen = list_gen_r[wr_beat.cls];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        list_gen_r[c] <= 0;
+        read_gen_r[c] <= 0;
+        wr1_gen_r[c]  <= 0;
+      end
+      wr0_gen_r     <= 0;
+      cell_start_r  <= '0;
+      cell_unread_r <= '0;
+      wr1_open_pool <= '0;
+    end else begin
+      if (wr_go) begin
+        cell_gen_r[wr_cell]   <= beat_gen;
+        cell_cls_r[wr_cell]   <= wr_beat.cls;
+        cell_start_r[wr_cell] <= wr_beat.sof;
+        if (wr_sel) begin
+          wr1_gen_r[wr_beat.cls]     <= beat_gen;
+          wr1_open_pool[wr_beat.cls] <= !wr_beat.eof;
+        end else begin
+          wr0_gen_r <= beat_gen;
+        end
+      end else if (join_go && push_go) begin
+        cell_gen_r[push_cell]   <= list_gen_r[join_class] + 1;
+        cell_cls_r[push_cell]   <= join_class;
+        cell_start_r[push_cell] <= 1'b0;
+      end
+      if (push_go) begin
+        cell_unread_r[push_cell] <= 1'b1;
+      end
+      if (rd_issue) begin
+        cell_unread_r[rd_issue_cell] <= 1'b0;
+        if (cell_start_r[rd_issue_cell]) begin
+          read_gen_r[rd_issue_class] <= cell_gen_r[rd_issue_cell];
+        end
+      end
+      if (join_go) begin
+        list_gen_r[join_class] <= list_gen_r[join_class] + 1;
+      end
+    end
+  end
+
   // PROPERTIES
   p_conservation: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cells_total == NUM_CELLS)
@@ -141,5 +223,31 @@ module gtm_cell_sva
   p_wr1_append_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     append && append_writer |=> o_wr1_append.valid && o_wr1_append.cls == $past(append_cls))
   else $error("gtm_cell_sva: writer-1 append not reported");
+
+
+  // Hand-over: every cell written is read at most once, by its own class,
+  // never before the join that puts its generation in the list, and frames
+  // of a later generation never ahead of an earlier one
+  p_read_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue |-> cell_unread_r[rd_issue_cell])
+  else $error("gtm_cell_sva: cell %0d read twice or before its write", rd_issue_cell);
+  p_read_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue |-> cell_cls_r[rd_issue_cell] == rd_issue_class)
+  else $error("gtm_cell_sva: class-%0d read of a cell of class %0d", rd_issue_class, cell_cls_r[rd_issue_cell]);
+  p_side_hidden: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue |-> cell_gen_r[rd_issue_cell] <= list_gen_r[rd_issue_class])
+  else $error("gtm_cell_sva: class-%0d side-run cell %0d read before its join", rd_issue_class, rd_issue_cell);
+  p_handover_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue && cell_start_r[rd_issue_cell] |-> cell_gen_r[rd_issue_cell] >= read_gen_r[rd_issue_class])
+  else $error("gtm_cell_sva: class-%0d frame of generation %0d read after one of %0d", rd_issue_class, cell_gen_r[rd_issue_cell], read_gen_r[rd_issue_class]);
+
+  // A join moves the main tail only while no writer holds it, and is
+  // requested once a hand-over
+  p_join_no_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    join_go |-> !wr1_open_pool[join_class] && !(wr0_main && wr0_cls_r == join_class))
+  else $error("gtm_cell_sva: join of class %0d while its main tail is held", join_class);
+  p_join_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_join & join_pend_r) == '0)
+  else $error("gtm_cell_sva: join requested again before it was taken");
 
 endmodule

@@ -54,5 +54,18 @@ bind gtm_cell gtm_cell_sva #(
   .append          (append),
   .append_cls      (pend_head.cls),
   .append_writer   (pend_head.writer),
-  .append_join     (pend_head.join_entry)
+  .append_join     (pend_head.join_entry),
+  .i_join          (i_join),
+  .wr_go           (wr_go),
+  .wr_sel          (wr_sel),
+  .wr_beat         (wr_beat),
+  .wr_cell         (wr_cell),
+  .push_go         (push_go),
+  .push_cell       (push_cell),
+  .rd_issue        (rd_issue),
+  .rd_issue_cell   (rd_issue_cell),
+  .rd_issue_class  (rd_issue_class),
+  .join_go         (join_go),
+  .join_class      (join_class),
+  .join_pend_r     (join_pend_r)
 );
