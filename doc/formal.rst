@@ -3,8 +3,10 @@ Formal proofs
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
-tail and append progress in the cell pool, and occupancy and data order of
-the FIFO wrapper. Cell conservation is checked only to a bounded depth.
+tail and append progress in the cell pool, one writer per tail across the
+hand-over of a class in pool B, and occupancy and data order of the FIFO
+wrapper. Cell conservation and the read order across a hand-over are checked
+only to a bounded depth, below the reachable diameter.
 ``make formal`` runs every task of
 every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
 prints one line a proof and fails on any proof that fails, is left undecided,
@@ -213,14 +215,10 @@ The bound of 24 cycles is ``QUEUE_DEPTH * (AGE_LIMIT + 1)`` of ``gtm_cell``.
 The writer proof watches one class, given on a free input that stays fixed,
 so it holds for every class.
 
-The hand-over (side runs, the join and the hop cell) is not covered by any
-cell proof. With ``i_join`` low and one epoch, the side tails sit unused at
-their reset cells, so conservation counts them but never sees a side run
-move, and the writer proof never sees a side tail held. Driving ``i_join``
-and the epochs freely needs the join rules of the spill unit in the
-environment (a join only after the last older frame, one request a
-hand-over) and the doubled SOF count in the admission rule, and we have not
-written them yet. The simulation checker below does follow the hand-over.
+With ``i_join`` low and one epoch, the side tails of this harness sit unused
+at their reset cells, so conservation counts them but never sees a side run
+move, and the writer proof never sees a side tail held. The hand-over has a
+harness of its own, described below.
 
 The writer proof used to show that no class has frames of both writers
 between SOF and append (``a_one_writer``). That rule went with the class
@@ -312,11 +310,29 @@ would need:
 
 ``abc pdr`` on an earlier form of the harness, in which writer 1 did not
 interleave classes, ran for four minutes without converging (it had reached
-frame 7) and was stopped. The reachable diameter is not known. By reasoning
-it is at least 17 cycles, because the pool leaves reset with 16 free cells and
-takes at most one a cycle. The bound reaches neither a full pool nor, by the
-pipeline latencies of write, append, dequeue and read, the release of a cell
-that was read. A bound near the diameter is out of reach for this harness.
+frame 7) and was stopped.
+
+We ran the count task by hand as k-induction (k = 3). The step first failed
+on ``a_count`` from a state in which the scrap record of the open ingress
+frame held more cells than the pool's count of that frame. With that
+invariant added, together with the bound on the scrap record, each bank's
+free count at least its ready queue, the free-cell bound and the harness's
+open frame matching the pool's, the step failed next on a write that found no
+ready cell in either bank, so the free count wrapped. That is the second
+invariant in the list above, and the reader's one would follow. We did not
+go further.
+
+A bound at or beyond the reachable diameter is out of reach. The diameter is
+at least 256 cycles: each bank's 8-bit push count (``push_seq_r`` of
+``gtm_cell_bank``) leaves reset at zero, grows by at most one a cycle and
+reaches every value, so the state with a count of 255 is at least 255 cycles
+from reset. Other lower bounds are shorter: the
+pool leaves reset with 16 free cells and takes at most one a cycle, so a full
+pool is at least 17 cycles from reset. A bounded check costs more with every
+step (about 100 s to depth 6 here), so depth 6 reaches neither a full pool nor,
+by the pipeline latencies of write, append, dequeue and read, the release of a
+cell that was read. Conservation at four cells per class is therefore not
+proved. It is a bounded check to depth 6, the counts alone to depth 8.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -347,6 +363,130 @@ moved into the harness, the second fault passed a check to depth 9. These
 faults were run before the hand-over and have not been repeated on the
 current RTL. The first has no counterpart now. On the current RTL, the
 harness that counted one tail a class failed ``a_conservation`` at step 1.
+
+Hand-over
+^^^^^^^^^
+
+The harness ``dv/formal/cell/fv_handover.sv`` drives the same ``gtm_cell`` as
+``fv_cell`` (32 cells, both writers, frames of at most four cells) with the
+hand-over inputs free: ``i_join``, the epoch of every writer-0 frame, writer-1
+frames of the older epoch still arriving after the switch, and writer-0 side
+frames. It keeps the three epochs of a class that the system keeps
+(admission's, the spill unit's and the list epoch ``o_epoch``), and its
+environment follows the admission and spill notes:
+
+- A writer-0 SOF carries admission's epoch. It may toggle that epoch (a
+  hand-over) only while admission's epoch equals the list epoch, and then
+  needs one available cell more, for the join.
+- A writer-0 SOF that is not a hand-over and is in the list epoch needs every
+  writer-1 frame of that epoch appended. This is the idle clear of the spill
+  bit, which needs the ring charge to be zero.
+- Writer 1 starts a frame only in the list epoch and only while the spill
+  unit's epoch equals it, so never between a join request and its join. Its
+  beats carry the list epoch.
+- ``i_join[c]`` is a single pulse, raised only while the spill unit's epoch
+  differs from admission's and no writer-1 frame of the class is open or
+  offered. The spill unit then takes admission's epoch.
+- No writer-1 SOF of a class while a writer-0 frame of the class in the list
+  epoch is open, because staging holds the spilled frame until then.
+- Framing, room, handshakes and the reader are as in ``fv_cell``.
+
+The environment compares with the current list epoch, where admission uses it
+one cycle late, and allows a hand-over at any SOF, not only in spill mode.
+Both only add behaviour.
+
+Two frames of the watched class are marked. X is any frame on either writer,
+and Y any frame of the class admitted after X. A writer-1 frame that starts
+after X was admitted before X only while X is a writer-0 side frame whose run
+has not joined, so such a frame is never taken as Y. Each marked frame is
+followed by its first cell. It is read when the reader issues that cell, and
+after the read the cell is watched until it is allocated again. Marked
+writer-0 frames end without an error, because an errored ingress frame is
+released unread. Other frames may be errored, including one open at a join.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+     - Task
+   * - Order: Y is never read before X
+     - ``a_order``
+     - ``cell_handover_order``
+   * - Exactly once: after its read, the first cell of X or Y is not read
+       again before it is allocated again, and X is read before Y
+     - ``a_x_once``, ``a_y_once``, ``a_order``
+     - ``cell_handover_order``
+   * - The side run is hidden: a side frame is read only after a join of its
+       class that came after its SOF
+     - ``a_side_hidden``, ``a_x_side_hidden``
+     - ``cell_handover_order``
+   * - One writer per tail with the join: no main tail is open on both
+       writers, no SOF of either writer finds its main tail open on the other,
+       a join never meets a frame open on its main tail, and a join is not
+       requested again before it is taken
+     - ``a_main_one_writer``, ``a_wr1_not_on_wr0``, ``a_wr0_not_on_wr1``,
+       ``a_join_no_open``, ``a_join_once``
+     - ``cell_handover_writer``, also asserted in ``cell_handover_order``
+
+Note that "exactly once" is shown only in part. A marked frame is read at most
+once, and X is read whenever a later frame Y is read, but no task shows that a
+frame with no later read is read at all.
+
+The writer task is proved by k-induction (k = 2) with the cut points and the
+append FIFO facts of ``cell_cell_writer``. Note that room in the append FIFO
+for every EOF is proved by ``cell_cell_progress`` only with the hand-over
+tied off. With joins it is an assumption of this task, because no proof
+counts the join entries. The invariants of the task say that the pool's
+open flags match the harness, that the pool's side flag of an open writer-0
+frame is set exactly when that frame's epoch is not the list epoch, that a
+join request is pending exactly while the spill unit's epoch differs from the
+list epoch, that the spill unit's epoch equals the list epoch whenever
+admission's does, that the open writer-0 frame carries admission's epoch, and
+that the writer-1 frames of the class counted per epoch add up to those
+between SOF and ``o_wr1_append``, with an open one in the list epoch.
+
+The order task is a bounded check to depth 9 (``smtbmc`` with bitwuzla) and
+carries only the watched class's traffic: the other classes stay idle, to keep
+the unrolled model small. The cover task ``cell_handover_cover`` reaches
+``c_side_read`` at step 9, where X went through writer 1 before the switch, Y
+started the side run, the join wrote the hop cell, and the reader took X and
+then Y behind the hop cell. Depth 9 therefore does not reach a correct read of
+a side frame. It does reach reads that come too early in short traces, which
+is where the planted fault of the side flag below shows.
+A run to depth 12 by hand passed steps 0 to 8 in 6 min and then spent 15 min
+on step 9 without finishing it on a machine with a load of about 20, and was
+stopped. ``abc pdr`` on the order task ran for 6 min and reached frame 4
+before it was stopped. Two runs to depth 10, one with frames of at most two
+cells and one with the memories left to the solver as arrays, had not
+finished step 8 when they were stopped after about 9 minutes.
+
+k-induction of the order task was not attempted. It would need the same
+invariant over every cell of the lists as conservation. The reachable
+diameter of this harness is at least 256 cycles, for the reason given under
+conservation, and the bound of the order task is far below it.
+
+Planted faults
+""""""""""""""
+
+These are deliberate test bugs, each applied to a copy of ``gtm_cell.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (deliberate, in a copy)
+     - Task
+     - Result
+   * - A writer-0 SOF goes to the side tail when its epoch equals the list
+       epoch (``!=`` made ``==`` in ``wr0_side``)
+     - ``cell_handover_writer``
+     - Induction fails on ``a_wr0_side``. As a bounded check to depth 8,
+       ``a_wr0_not_on_wr1`` fails at step 2.
+   * - Side frames enter the append FIFO unmarked, so each is appended to
+       the list at its own EOF (``side`` of the append entry tied low)
+     - ``cell_handover_order``
+     - ``a_x_side_hidden`` fails at step 6, where a side frame is read
+       before any join of its class.
 
 Bank allocator
 ^^^^^^^^^^^^^^
@@ -403,6 +543,19 @@ Simulation checkers
   FIFO is not an EOF, so it is skipped. An ingress frame counts as on the main
   tail while the epoch of its SOF equals ``o_epoch`` of its class, which also
   moves a side frame open at its join to the main tail.
+- ``gtm_cell_sva`` also checks the hand-over. Every join starts a generation
+  of its class. A writer-1 frame belongs to the list's generation, and an
+  ingress frame to the next one when its epoch is not the list epoch. Each
+  cell keeps the generation and class of its last write, whether a frame
+  starts in it and whether it is still unread. A read must find its cell
+  unread and of its own class (``p_read_once``, ``p_read_class``), never of a
+  generation that has not joined (``p_side_hidden``), and a frame start never
+  of an older generation than the last frame start read in its class
+  (``p_handover_order``). A join must meet no frame open on its main tail
+  (``p_join_no_open``), and a join request must not repeat before its join
+  (``p_join_once``). These are the concurrent forms of the hand-over
+  properties above, for every pair of frames at once. They read the write,
+  push, read-issue and join signals inside the pool.
 
 The ring account of the checker is kept in charge, not in frames, because the
 spill unit may return a skipped run of several frames at once and a segment
@@ -451,6 +604,11 @@ with every checker bound. No checker and no assertion of ``gtm_cell`` fired.
 each leaves spill mode once by a hand-over. The unit and other top-level runs
 above have not been repeated with the changed checker.
 
+With the hand-over checks added to ``gtm_cell_sva``, ``unit-cell`` with
+``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds added by hand passes
+all 44 tests. That bench holds ``i_join`` low and every epoch at zero, so it
+exercises the read checks but no join.
+
 Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
@@ -468,11 +626,13 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` ran the proofs three at a time on a shared machine with a load
-of about 14 on 8 cores (a Verilator build ran beside it), so the times, which
-are wall times from that one run, are slower than on an idle machine. The
-whole target took 6 min 18 s. The cell proofs ran with the hand-over tied
-off, as described above.
+``make formal`` ran the proofs two at a time (``FORMAL_JOBS=2``) on a shared
+machine with a load of about 23 on 8 cores, while other Verilator builds and
+a layout ran beside it. The times are wall times from that one run and are
+much slower than on an idle machine. The whole target took 21 min 42 s, of
+which it spent 10 min on the processor. Note that ``cell_cell_progress``
+took 881 s, close to the 900 s time-out, against 273 s in an earlier run at a
+load of about 14.
 
 .. list-table::
    :header-rows: 1
@@ -484,40 +644,52 @@ off, as described above.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 76 s
+     - 116 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 23 s
+     - 36 s
    * - ``cell_alloc``
      - smtbmc yices
      - proved, k-induction with k = 6
-     - 89 s
+     - 140 s
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 6
-     - 100 s
+     - 194 s
    * - ``cell_cell_count``
      - smtbmc bitwuzla
      - bounded, depth 8
-     - 156 s
+     - 322 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 17 s
+     - 28 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 273 s
+     - 881 s
+   * - ``cell_handover_writer``
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 2
+     - 19 s
+   * - ``cell_handover_order``
+     - smtbmc bitwuzla
+     - bounded, depth 9
+     - 468 s
+   * - ``cell_handover_cover``
+     - smtbmc bitwuzla
+     - ``c_side_read`` reached at step 9
+     - 316 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
-     - 3 s
+     - 6 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 20 s
+     - 35 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 2 s
+     - 5 s

@@ -291,9 +291,9 @@ module fv_handover
 
 `ifdef FV_HO_WRITER
   // WRITER-1 FRAMES IN THE APPEND FIFO
-  // Facts of the append FIFO proved by the progress and FIFO tasks: it has
-  // room for every EOF, and a writer-1 frame of the class leaves it only
-  // while one is waiting.
+  // Facts of the append FIFO. A writer-1 frame of the class leaves it only
+  // while one is waiting (FIFO task). Room for every EOF is proved by the
+  // progress task only with the hand-over tied off, and is assumed here.
   logic [HOLD_W-1:0] hold1_r;  // SOF to append
   logic [HOLD_W-1:0] pushed_r;
   logic [HOLD_W-1:0] popped_r;

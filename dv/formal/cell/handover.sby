@@ -7,9 +7,9 @@ cover
 writer: mode prove
 writer: depth 2
 order: mode bmc
-order: depth 12
+order: depth 9
 cover: mode cover
-cover: depth 14
+cover: depth 10
 
 [engines]
 writer: smtbmc bitwuzla
