@@ -102,6 +102,13 @@ These run in every test.
        both writers between SOF and append, and every frame is appended at
        most 24 cycles after its EOF
      - Invariant 3, one writer per class, append progress
+   * - Hand-over inside pool B
+     - ``gtm_cell_sva``: every cell is read at most once and by its own
+       class, no side-run cell is read before its join, no frame of a later
+       hand-over is read ahead of one of an earlier hand-over, no join is
+       taken while a writer holds the main tail, and a join is requested once
+       a hand-over
+     - Invariant 1 across the hand-over, one writer per tail
    * - Pause reaction
      - No frame of a class paused by a received PFC starts later than 32
        cycles after that PFC frame's ``tlast`` and before its time has run out
