@@ -607,7 +607,14 @@ above have not been repeated with the changed checker.
 With the hand-over checks added to ``gtm_cell_sva``, ``unit-cell`` with
 ``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds added by hand passes
 all 44 tests. That bench holds ``i_join`` low and every epoch at zero, so it
-exercises the read checks but no join.
+exercises the read checks but no join. The top-level bench with every checker
+bound ran ``smoke``, ``deep_spill``, ``deep_exit_inflight``, ``handover_60``,
+``handover_mix``, ``handover_after_entry`` and
+``handover_join_before_append``. No checker fired. The first three pass, and
+the four hand-over tests fail only on their own listed known failures, after
+leaving spill mode by hand-overs (nine of them in ``handover_after_entry``).
+The hand-over checks have not been run against a planted fault in
+simulation.
 
 Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
