@@ -350,8 +350,9 @@ module tb_adm_env
     tx_q.push_back(f);
   endtask
 
+  // A frame counting down its gap has left tx_q but not yet started
   function automatic bit idle();
-    return (tx_q.size() == 0) && !cur_active;
+    return (tx_q.size() == 0) && !cur_active && (gap_left == 0);
   endfunction
 
   function automatic int queued_frames(int cls);

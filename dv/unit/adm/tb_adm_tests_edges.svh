@@ -10,8 +10,6 @@
     int fit;
     sent = 10;
     fit = 6;
-    // idle() is already true during the gap before the last frame, so each
-    // wait_idle() below is followed by a wait longer than that gap
     base_cfg(DEEP ? 50000000 : 100000);
     cfg.lossless = 8'h0F;
     settle_cfg();
