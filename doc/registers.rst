@@ -38,13 +38,35 @@ cases:
 - a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` while any class
   is spilling (``SPILL_MODE`` not zero);
 - a write that would leave a checked field out of its range, as given in the
-  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152, an alpha
-  code above 9, ``LOCAL_RATE`` of 3, ``SEG_COUNT`` of 0 or above 1,024).
+  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152,
+  ``RESERVE_CELLS`` below 314, an alpha code above 9, ``LOCAL_RATE`` of 3,
+  ``SEG_COUNT`` of 0 or above 1,024).
 
 The 152-cell floor of ``REFILL_CELLS`` is one maximum frame (144 cells) plus
 the 8 cells that one 256-byte block can add in the worst case. Software must
 also keep every ``REFILL_CELLS[c]`` below its ``SPILL_CELLS[c]``, which the
 block does not check because the two are written separately.
+
+The 314-cell floor of ``RESERVE_CELLS`` covers two writers of pool B that
+claim cells against an ``o_avail_cells`` a few cycles old. ``adm_s2l`` decides
+a SOF from the value of two cycles before, and its claim reaches the value
+three cycles after the SOF. The spill unit's refill reads and drain-through
+frames claim cells on the same delay, so each side can miss the other's claims
+for 8 cycles. In that window we count:
+
+- 145 cells for the admitted frame (a maximum frame and the join cell of a
+  hand-over);
+- 151 cells of drain-through frames (a maximum frame dispatched last, after
+  at most 7 one-cell frames);
+- 16 cells for two refill reads, at most one every four cycles;
+- 2 cells by which pool B shows a dequeued cell of a class inside its refill
+  guarantee as free before the spill unit holds it again.
+
+Pool B's free cells then stay at or above its reservations, however the
+claims of admission and the spill unit fall together. This holds while
+``enable`` is set, because admission tests ``RESERVE_CELLS`` only then. The
+unused refill guarantee that a class adds to the reservations when its ring
+starts to fill is not a claim of this kind and is not covered by the floor.
 
 Address blocks
 --------------
@@ -491,7 +513,8 @@ Deep path registers
 - A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
   free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
   stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.
-  ``REFILL_CELLS`` values below 152 are refused.
+  ``REFILL_CELLS`` values below 152 and ``RESERVE_CELLS`` values below 314
+  are refused.
 - A partly filled HBM block is written out after ``flush_cycles`` cycles
   without a new record of its class.
 

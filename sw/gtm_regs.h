@@ -233,6 +233,7 @@
 /* Limits checked on a write */
 #define GTM_SEG_COUNT_MAX                       1024u
 #define GTM_REFILL_CELLS_MIN                    152u
+#define GTM_RESERVE_CELLS_MIN                   314u
 
 /* STATUS */
 #define GTM_PAUSE                               0x0600u

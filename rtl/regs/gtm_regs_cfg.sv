@@ -177,7 +177,8 @@ module gtm_regs_cfg
       ADDR_RESERVE_CELLS: begin
         current = 32'(cfg_r.spill.reserve_cells);
         merged  = merge_strobe(current, i_wdata, i_strb);
-        if (i_wr_en) begin
+        refused = (merged[CELL_CNT_W-1:0] < CELL_CNT_W'(RESERVE_CELLS_MIN));
+        if (i_wr_en && !refused) begin
           cfg_nxt.spill.reserve_cells = merged[CELL_CNT_W-1:0];
         end
       end
