@@ -4,8 +4,11 @@ JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
 RTL_F     := rtl/gtm.f
 RTL_SRCS  := $(shell cat $(RTL_F))
+# Verilator joins its C++ files into one per build job unless told otherwise.
+# The top bench's test coroutines then share one file that takes over ten
+# minutes to compile, so every file is compiled on its own.
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -O2
+             --x-assign unique --x-initial unique -O2 -CFLAGS -O2 --output-groups 0
 UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
