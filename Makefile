@@ -1,14 +1,17 @@
 # Garlic-TM build, lint and test targets.
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
+TEST_JOBS ?= 4
 VERILATOR ?= verilator
 RTL_F     := rtl/gtm.f
 RTL_SRCS  := $(shell cat $(RTL_F))
 # Verilator joins its C++ files into one per build job unless told otherwise.
 # The top bench's test coroutines then share one file that takes over ten
-# minutes to compile, so every file is compiled on its own.
+# minutes to compile, so every file is compiled on its own. Every bench counts
+# lines, branches and cover points, so make coverage needs no builds of its own.
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -O2 --output-groups 0
+             --x-assign unique --x-initial unique -O2 -CFLAGS -O2 --output-groups 0 \
+             --coverage-line --coverage-user dv/coverage/coverage.vlt
 UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
@@ -88,33 +91,48 @@ pnr:
 	python3 syn/pnr_check.py $(PNR_WORK)
 
 # SIMULATION
-$(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
+SUITES    := $(addprefix unit-,$(UNITS)) top
+SUMMARIES := $(foreach suite,$(SUITES),$(BUILD)/$(suite)/logs/summary)
+test_list  = $(if $(filter top,$1),dv/tests/top_tests.txt,dv/unit/$(1:unit-%=%)/tests.txt)
+
+$(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$*/obj -o ../Vtb
 
-$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit-%/Vtb
-	scripts/run_tests.sh $< dv/unit/$*/tests.txt $(BUILD)/unit-$*/logs
-
-$(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) $(wildcard dv/formal/sva/*)
+$(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
+                  $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o ../Vtb
 
-test-top: $(BUILD)/top/Vtb
-	scripts/run_tests.sh $< dv/tests/top_tests.txt $(BUILD)/top/logs
+# A suite runs again when its binary, list or inputs change, and always when a
+# test target is asked for. The summary is written even when tests fail, so
+# the sums below and make coverage see every result.
+ifneq ($(filter test test-unit test-top $(addprefix unit-,$(UNITS)),$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all),)
+.PHONY: $(SUMMARIES)
+endif
+$(SUMMARIES): $(BUILD)/%/logs/summary: $(BUILD)/%/Vtb $$(call test_list,$$*) dv/tests/known_failures.txt \
+                                      $(wildcard dv/tests/cases/*) scripts/run_tests.sh
+	COV_DIR=$(BUILD)/cov/$* TEST_JOBS=$(TEST_JOBS) scripts/run_tests.sh $< $(call test_list,$*) \
+	  $(BUILD)/$*/logs || true
+
+# Sum of the summaries given, with the number of suites expected
+sum_results = cat $1 2>/dev/null | awk -v suites=$2 '{p += $$1; f += $$2; k += $$3; n++} \
+  END {if (n != suites) {print "missing suite results"; f += suites - n} \
+  if (k) print k " known failures, listed in dv/tests/known_failures.txt"; \
+  print "total: " p " passed, " f " failed"; exit (f > 0)}'
+
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit-%/logs/summary
+	@$(call sum_results,$<,1)
+
+test-top: $(BUILD)/top/logs/summary
+	@$(call sum_results,$<,1)
 
 test-unit: $(addprefix unit-,$(UNITS))
 
-# Every suite runs even if another fails, and the last line sums them all.
-test:
-	rm -f $(addsuffix /logs/summary,$(addprefix $(BUILD)/unit-,$(UNITS)) $(BUILD)/top)
-	-$(MAKE) -k test-unit test-top
-	@cat $(addsuffix /logs/summary,$(addprefix $(BUILD)/unit-,$(UNITS)) $(BUILD)/top) 2>/dev/null | \
-	  awk -v suites=$(words $(UNITS) top) '{p += $$1; f += $$2; k += $$3; n++} \
-	  END {if (n != suites) {print "missing suite results"; f += suites - n} \
-	  if (k) print k " known failures, listed in dv/tests/known_failures.txt"; \
-	  print "total: " p " passed, " f " failed"; exit (f > 0)}'
+test: $(SUMMARIES)
+	@$(call sum_results,$(SUMMARIES),$(words $(SUITES)))
 
 clean:
 	rm -rf $(BUILD)
@@ -142,36 +160,11 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # COVERAGE
-# Line, branch and cover-point coverage of rtl/ over the unit benches and the
-# top tests, merged and checked against dv/coverage/exclusions.
-COV_BUILD := $(BUILD)/cov
-COV_FLAGS := $(SIM_FLAGS) --coverage-line --coverage-user dv/coverage/coverage.vlt
-
+# Line, branch and cover-point coverage of rtl/ over the runs of make test,
+# checked against dv/coverage/exclusions. A suite whose results are older than
+# its binary runs first. A failing test fails the target after the figures.
 .PHONY: coverage
-$(COV_BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*) dv/coverage/coverage.vlt
-	mkdir -p $(COV_BUILD)/unit-$*
-	$(VERILATOR) $(COV_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
-	  --Mdir $(COV_BUILD)/unit-$*/obj -o ../Vtb
-
-$(COV_BUILD)/top/Vtb: $(RTL_SRCS) $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
-                    $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
-	mkdir -p $(COV_BUILD)/top
-	$(VERILATOR) $(COV_FLAGS) -f dv/tb/tb.f --top-module tb_top \
-	  --Mdir $(COV_BUILD)/top/obj -o ../Vtb
-
-# The suites run in parallel, the top first because it is the longest. A
-# failing test fails the target after the figures are printed.
-COV_SUITES := top $(addprefix unit-,$(UNITS))
-
-coverage: $(addprefix $(COV_BUILD)/,$(addsuffix /Vtb,$(COV_SUITES)))
-	rm -rf $(COV_BUILD)/data $(addsuffix /logs/summary,$(addprefix $(COV_BUILD)/,$(COV_SUITES)))
-	-$(MAKE) -j$(JOBS) $(addprefix cov-run-,$(COV_SUITES))
-	python3 scripts/coverage.py $(COV_BUILD)/data dv/coverage/exclusions doc/test_plan.rst
-	@cat $(addsuffix /logs/summary,$(addprefix $(COV_BUILD)/,$(COV_SUITES))) 2>/dev/null | \
-	  awk -v suites=$(words $(COV_SUITES)) '{f += $$2; n++} END {if (n != suites) {print "missing suite results"; f++} \
-	  if (f) print "coverage: " f " tests failed in the coverage build"; exit (f > 0)}'
-
-.PHONY: $(addprefix cov-run-,$(COV_SUITES))
-$(addprefix cov-run-,$(COV_SUITES)): cov-run-%:
-	COV_DIR=$(COV_BUILD)/data/$* scripts/run_tests.sh $(COV_BUILD)/$*/Vtb \
-	  $(if $(filter top,$*),dv/tests/top_tests.txt,dv/unit/$(*:unit-%=%)/tests.txt) $(COV_BUILD)/$*/logs
+coverage: $(SUMMARIES)
+	python3 scripts/coverage.py $(BUILD)/cov dv/coverage/exclusions doc/test_plan.rst $(SUITES)
+	@$(call sum_results,$(SUMMARIES),$(words $(SUITES))) >/dev/null || \
+	  { echo "coverage: the figures include failed tests"; exit 1; }

@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
 """Merge the coverage data of every test and check it against the targets.
 
-Usage: coverage.py DATA_DIR EXCLUSIONS TEST_PLAN
+Usage: coverage.py DATA_DIR EXCLUSIONS TEST_PLAN SUITE...
+
+Each SUITE (top or unit-NAME) has one data file per test of its list in
+DATA_DIR/SUITE. A test without data fails the check unless it is a known
+failure, whose run may end before the data is written.
 
 Lines and branches are counted over rtl/ only. A line is every source line that
 a Verilator line or branch point spans. A branch is every arm that Verilator
@@ -20,10 +24,40 @@ import sys
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
-def merge(data_dir):
-    files = sorted(glob.glob(os.path.join(data_dir, "*", "*.dat")))
+def test_names(suite):
+    if suite == "top":
+        path = os.path.join(ROOT, "dv", "tests", "top_tests.txt")
+    else:
+        path = os.path.join(ROOT, "dv", "unit", suite.removeprefix("unit-"), "tests.txt")
+    with open(path) as handle:
+        return [line.split()[0] for line in handle if line.split() and not line.startswith("#")]
+
+
+def known_failures():
+    with open(os.path.join(ROOT, "dv", "tests", "known_failures.txt")) as handle:
+        return {line.split()[0] for line in handle if line.split() and not line.startswith("#")}
+
+
+def check_data(data_dir, suites):
+    """Tests of each suite that left no data file, and whether any of them counts against the run."""
+    known = known_failures()
+    missing = []
+    status = 0
+    for suite in suites:
+        for name in test_names(suite):
+            if os.path.exists(os.path.join(data_dir, suite, name + ".dat")):
+                continue
+            listed = f"{'top' if suite == 'top' else suite.removeprefix('unit-')}:{name}" in known
+            missing.append(f"{suite}:{name}" + (" (known failure)" if listed else ""))
+            status |= not listed
+    return missing, status
+
+
+def merge(data_dir, suites):
+    files = sorted(path for suite in suites for path in glob.glob(os.path.join(data_dir, suite, "*.dat")))
     if not files:
         raise SystemExit(f"coverage: no data files under {data_dir}")
     merged = os.path.join(data_dir, "merged.dat")
@@ -127,10 +161,11 @@ def percent(hit, total):
 
 
 def main():
-    if len(sys.argv) != 4:
+    if len(sys.argv) < 5:
         raise SystemExit(__doc__)
-    data_dir, exclusion_file, plan = sys.argv[1:]
-    files, merged = merge(data_dir)
+    data_dir, exclusion_file, plan = sys.argv[1:4]
+    missing, status = check_data(data_dir, sys.argv[4:])
+    files, merged = merge(data_dir, sys.argv[4:])
     points = parse(merged)
     rules = read_exclusions(exclusion_file)
     used_rules = set()
@@ -191,8 +226,13 @@ def main():
         state = "" if number in used_rules else " (matches nothing)"
         print(f"  {file_glob} {kind} {argument}: {reason}{state}")
 
+    # TESTS WITHOUT DATA
+    for name in missing:
+        print(f"coverage: no data from {name}")
+    if status:
+        print("coverage: a test that is not a known failure left no data")
+
     # COVER POINTS
-    status = 0
     users = {comment: count for (_, _, _, kind, comment, _), count in points.items() if kind == "user"}
     names = cover_names(plan)
     hit = 0
@@ -206,7 +246,8 @@ def main():
             print(f"  {name}: hit {users[name]}")
         else:
             print(f"  {name}: MISSED")
-    print(f"cover points: {hit} of {len(names)} hit")
+    missed = [name for name in names if not users.get(name)]
+    print(f"cover points: {hit} of {len(names)} hit" + (f", missed: {' '.join(missed)}" if missed else ""))
 
     if line_pct < LINE_TARGET:
         print(f"coverage: lines {line_pct:.1f}% below the target of {LINE_TARGET:.0f}%")
