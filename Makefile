@@ -91,7 +91,8 @@ pnr:
 	python3 syn/pnr_check.py $(PNR_WORK)
 
 # SIMULATION
-SUITES    := $(addprefix unit-,$(UNITS)) top
+# The top bench is listed first so that its build, the longest, starts first
+SUITES    := top $(addprefix unit-,$(UNITS))
 SUMMARIES := $(foreach suite,$(SUITES),$(BUILD)/$(suite)/logs/summary)
 test_list  = $(if $(filter top,$1),dv/tests/top_tests.txt,dv/unit/$(1:unit-%=%)/tests.txt)
 
