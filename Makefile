@@ -1,5 +1,7 @@
 # Garlic-TM build, lint and test targets.
 BUILD     ?= build
+# JOBS is the number of C++ compile jobs of one bench build. Under make -j the
+# builds share make's job slots instead, and JOBS has no effect.
 JOBS      ?= $(shell nproc)
 TEST_JOBS ?= 4
 VERILATOR ?= verilator
