@@ -12,13 +12,8 @@ RTL_SRCS  := $(shell cat $(RTL_F))
 # minutes to compile, so every file is compiled on its own. Every bench counts
 # lines, branches and cover points, so make coverage needs no builds of its own.
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 --output-groups 0 \
+             --x-assign unique --x-initial unique -O2 -CFLAGS -O2 --output-groups 0 \
              --coverage-line --coverage-user dv/coverage/coverage.vlt
-# The top bench is compiled at -O1. Each of its test coroutines is one C++
-# function of up to 120,000 lines, which gcc compiles in under half the time
-# of -O2, and the top tests spend little time in the simulator.
-UNIT_CFLAGS := -O2
-TOP_CFLAGS  := -O1
 UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
@@ -105,13 +100,13 @@ test_list  = $(if $(filter top,$1),dv/tests/top_tests.txt,dv/unit/$(1:unit-%=%)/
 
 $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$*/obj -o ../Vtb
 
 $(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
                   $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(SIM_FLAGS) -CFLAGS $(TOP_CFLAGS) -f dv/tb/tb.f --top-module tb_top \
+	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o ../Vtb
 
 # A suite runs again when its binary, list or inputs change, and always when a
