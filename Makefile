@@ -9,6 +9,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
+MUTANT_IDS   ?=
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
 .SECONDEXPANSION:
@@ -136,7 +137,8 @@ test-top-long: $(BUILD)/top/Vtb
 # PLANTED FAULTS (deliberate test bugs, each applied to a copy of the tree)
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) --build $(BUILD) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # COVERAGE
 # Line, branch and cover-point coverage of rtl/ over the unit benches and the

@@ -1,15 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants.tsv, or run the drawn faults against their tests.
-
-draw: candidate lines come from the unit RTL, split into control and data lines,
-and shuf picks the lines with a fixed random source. Each picked line gets the
-first operator of OPERATORS that applies to it. Rows are only ever appended.
-
-run: each row is applied to a copy of the tree and its test is built and run.
-A fault is killed when the test fails (a checker, an assertion or the cycle
-watchdog). A build failure, a wall-clock time-out or a line that is gone is
-reported as such and is not a kill.
-"""
 import argparse
 import concurrent.futures
 import csv
@@ -18,15 +7,21 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants_waived.txt")
 MAX_WAIVED = 2
+TOTAL = 30
+WINDOW = 60  # lines either side of the table's line searched for the old text
+SIM_TIMEOUT = 1800  # seconds of wall clock per test run
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
 UNITS = ["pfc", "adm", "cell", "spill", "sched", "regs"]
+FAILED_OUTCOMES = ("survived", "build error", "time-out", "line gone", "ambiguous", "base fails", "base build error")
 
-# Fixed operator list, tried in this order on each drawn line
+# OPERATORS
+# Fixed list, tried in this order on each drawn line
 OPERATORS = [
     ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
     ("ne_to_eq", r"!=(?!=)", "=="),
@@ -49,6 +44,7 @@ LOOP = re.compile(r"^\s*for \(")
 SKIP = re.compile(r"^\s*(//|assert|a_|c_|`|import|module|endmodule|localparam|parameter|input|output|logic|typedef)")
 
 
+# DRAW
 def candidates():
     rows = []
     for unit in UNITS:
@@ -65,8 +61,8 @@ def candidates():
                 for number, text in enumerate(handle, 1):
                     if "`ifndef SYNTHESIS" in text:
                         in_assert = True
-                    # Reset branches and loop headers are left out: a fault there
-                    # mostly changes nothing after reset or fails to build.
+                    # Reset branches and loop headers are left out because a fault
+                    # there mostly changes nothing after reset or fails to build.
                     if reset_depth:
                         reset_depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
                         continue
@@ -84,6 +80,8 @@ def candidates():
 
 
 def shuf(lines, count, seed):
+    if count <= 0:
+        return []
     source = os.path.join(ROOT, "build", "mutants", "random_source")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
@@ -98,6 +96,10 @@ def mutate(text):
         if re.search(pattern, text):
             return name, re.sub(pattern, replacement, text, count=1)
     return None, None
+
+
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
 
 
 def read_table():
@@ -120,17 +122,22 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken and c[0] in args.units]
+    taken_text = {(row["file"], squeeze(row["old"])) for row in rows}
+    pool = [c for c in candidates() if c[0] in args.units and (c[2], str(c[3])) not in taken
+            and (c[2], squeeze(c[4])) not in taken_text]
     keys = {f"{c[2]}:{c[3]}": c for c in pool}
+
+    # Each kind is drawn up to its half of the total, so the table stays balanced
     picked = []
     for kind in ("control", "data"):
+        target = args.total // 2 if kind == "control" else args.total - args.total // 2
+        missing = target - sum(row["kind"] == kind for row in rows)
         lines = [f"{c[2]}:{c[3]}" for c in pool if c[1] == kind]
-        picked += shuf(lines, args.count // 2 if kind == "control" else args.count - args.count // 2, args.seed)
-    tests = dict(item.split("=", 1) for item in args.test)
+        picked += shuf(lines, missing, args.seed)
+
     # A more specific test may be named for one file as file=suite:test
-    for item in args.test:
-        key, value = item.split("=", 1)
-        tests[key] = value
+    tests = dict(item.split("=", 1) for item in args.test)
+
     # Ids are never reused, so a row that left the table keeps its number
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key in picked:
@@ -144,6 +151,57 @@ def draw(args):
     print(f"{len(picked)} rows added to {os.path.relpath(TABLE, ROOT)}")
 
 
+# LOCATE
+def shifted_line(path, number):
+    """Line number of `number` in HEAD's `path`, counted from the commit that last wrote the table."""
+    try:
+        base = subprocess.run(["git", "-C", ROOT, "log", "-1", "--format=%H", "--", "dv/mutants.tsv"],
+                              capture_output=True, text=True, check=True).stdout.strip()
+        diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", base, "HEAD", "--", path],
+                              capture_output=True, text=True, check=True).stdout
+    except (subprocess.CalledProcessError, FileNotFoundError):
+        return None
+    if not base:
+        return None
+    offset = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_start, old_count = int(match[1]), int(match[2] or 1)
+        new_count = int(match[4] or 1)
+        if old_count == 0:
+            old_start += 1  # pure insertion after old_start
+        if number < old_start:
+            break
+        if number < old_start + old_count:
+            return None
+        offset += new_count - old_count
+    return number + offset
+
+
+def locate(lines, row):
+    """Index of the row's old text in `lines`, or an outcome string when it is missing or ambiguous."""
+    number = int(row["line"])
+    want = squeeze(row["old"])
+    low = max(1, number - WINDOW)
+    high = min(len(lines), number + WINDOW)
+    hits = [n for n in range(low, high + 1) if squeeze(lines[n - 1]) == want]
+    if not hits:
+        return "line gone"
+    if len(hits) == 1:
+        return hits[0] - 1
+
+    # The same text sits more than once near the line, so the diff since the
+    # table was written picks the copy. Nearest-line guessing can pick the twin.
+    moved = shifted_line(row["file"], number)
+    if moved in hits:
+        return moved - 1
+    return "ambiguous"
+
+
+# RUN
+def suite_target(suite):
+    return "top" if suite == "top" else f"unit-{suite}"
+
+
 def test_line(suite, test):
     folder = os.path.join(ROOT, "dv", "tests") if suite == "top" else os.path.join(ROOT, "dv", "unit", suite)
     listing = "top_tests.txt" if suite == "top" else "tests.txt"
@@ -155,45 +213,81 @@ def test_line(suite, test):
     raise SystemExit(f"test {suite}:{test} is not in its list")
 
 
-def run_one(row, work):
+def simulate(binary, suite, test, log):
+    """'passed', 'failed' or 'time-out' for one test on one simulator."""
+    try:
+        sim = subprocess.run([binary, "+verilator+rand+reset+2", f"+TEST={test}"] + test_line(suite, test),
+                             capture_output=True, text=True, timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    output = sim.stdout + sim.stderr
+    with open(log, "w") as handle:
+        handle.write(output)
+    passed = sim.returncode == 0 and re.search(r"^TEST PASSED", output, re.M) \
+        and not re.search(r"^(TEST FAILED|%Error)|Assertion failed", output, re.M)
+    return "passed" if passed else "failed"
+
+
+def baseline(rows, build, jobs, work):
+    """Outcome of each row's test on the unmutated tree: 'passed' or why it cannot judge a fault."""
+    results = {}
+    for suite in sorted({row["test"].partition(":")[0] for row in rows if row["test"] != "waived"},
+                        key=lambda name: name == "top"):
+        target = suite_target(suite)
+        binary = os.path.join(build, target, "Vtb")
+        made = subprocess.run(["make", "-C", ROOT, f"BUILD={build}", f"JOBS={jobs}", binary],
+                              capture_output=True, text=True)
+        tests = sorted({row["test"] for row in rows if row["test"].startswith(suite + ":")})
+        for name in tests:
+            if made.returncode != 0:
+                results[name] = "base build error"
+                continue
+            outcome = simulate(binary, suite, name.partition(":")[2], os.path.join(work, f"base-{suite}-{name.partition(':')[2]}.log"))
+            results[name] = "passed" if outcome == "passed" else "base fails"
+            print(f"unmutated {name}: {outcome}", flush=True)
+    return results
+
+
+def run_one(row, work, jobs, base):
+    start = time.monotonic()
     if row["test"] == "waived":
-        return "waived"
+        return "waived", 0.0
+    if base.get(row["test"]) != "passed":
+        return base.get(row["test"], "base fails"), 0.0
+
+    # The copy is of the committed tree, so files being edited take no part
     tree = os.path.join(work, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    # The copy is of the committed tree, so files being edited take no part
     os.makedirs(tree)
     archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
+
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    index = locate(lines, row)
+    if isinstance(index, str):
         shutil.rmtree(tree, ignore_errors=True)
-        return "line gone"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+        return index, time.monotonic() - start
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+
     suite, _, test = row["test"].partition(":")
-    target = "top" if suite == "top" else f"unit-{suite}"
-    binary = f"{tree}/build/{target}/Vtb"
-    build = subprocess.run(["make", "-C", tree, "BUILD=build", "JOBS=2", f"build/{target}/Vtb"],
+    target = suite_target(suite)
+    build = subprocess.run(["make", "-C", tree, "BUILD=build", f"JOBS={jobs}", f"build/{target}/Vtb"],
                            capture_output=True, text=True)
     if build.returncode != 0:
+        with open(os.path.join(work, f"{row['id']}-build.log"), "w") as handle:
+            handle.write(build.stdout + build.stderr)
         shutil.rmtree(tree, ignore_errors=True)
-        return "build error"
-    try:
-        sim = subprocess.run([binary, "+verilator+rand+reset+2", f"+TEST={test}"] + test_line(suite, test),
-                             capture_output=True, text=True, timeout=1800)
-        output = sim.stdout + sim.stderr
-        passed = sim.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output \
-            and "Assertion failed" not in output and "%Error" not in output
-    except subprocess.TimeoutExpired:
-        return "time-out"
-    finally:
-        shutil.rmtree(tree, ignore_errors=True)
-    return "survived" if passed else "killed"
+        return "build error", time.monotonic() - start
+    outcome = simulate(f"{tree}/build/{target}/Vtb", suite, test, os.path.join(work, f"{row['id']}.log"))
+    shutil.rmtree(tree, ignore_errors=True)
+    if outcome == "time-out":
+        return "time-out", time.monotonic() - start
+    return ("survived" if outcome == "passed" else "killed"), time.monotonic() - start
 
 
 def read_waivers():
@@ -208,6 +302,14 @@ def read_waivers():
     return waivers
 
 
+def check_tree():
+    """The faults are applied to HEAD, so the baseline build must be of HEAD too."""
+    status = subprocess.run(["git", "-C", ROOT, "status", "--porcelain", "--untracked-files=no", "--",
+                             "rtl", "dv", "sw", "Makefile"], capture_output=True, text=True, check=True).stdout
+    if status.strip():
+        raise SystemExit("rtl, dv, sw or the Makefile differ from HEAD; commit them first\n" + status)
+
+
 def run(args):
     table = read_table()
     waivers = read_waivers()
@@ -216,23 +318,36 @@ def run(args):
         raise SystemExit(f"at most {MAX_WAIVED} rows may be waived, each with a reason in {WAIVERS}")
     rows = [row for row in table if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        raise SystemExit("no planted-fault rows match the units and ids given")
+    check_tree()
+
+    # Top-level rows go last because their build is the longest
+    rows.sort(key=lambda row: (row["test"].startswith("top:"), row["id"]))
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
-    killed = 0
-    failed = 0
-    gone = 0
-    for row, outcome in zip(rows, outcomes):
+    base = baseline(rows, os.path.abspath(args.build), args.build_jobs, work)
+
+    def one(row):
+        outcome, seconds = run_one(row, work, args.build_jobs, base)
         note = waivers[row["id"]] if outcome == "waived" else row["test"]
-        print(f"{row['id']} {row['unit']:5} {outcome:11} {note}")
-        killed += outcome == "killed"
-        gone += outcome == "line gone"
-        failed += outcome not in ("killed", "line gone", "waived")
+        print(f"{row['id']} {row['unit']:5} {outcome:16} {seconds:6.0f} s  {note}", flush=True)
+        return outcome, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(one, rows))
+
+    # SUMMARY
+    outcomes = [outcome for outcome, _ in results]
+    for unit in sorted({row["unit"] for row in rows}):
+        seconds = sum(s for row, (_, s) in zip(rows, results) if row["unit"] == unit)
+        print(f"unit {unit}: {seconds / 60:.1f} min of build and run")
+    gone = [row["id"] for row, outcome in zip(rows, outcomes) if outcome in ("line gone", "ambiguous")]
     if gone:
-        print(f"{gone} rows whose line is gone leave the table")
-    waived_here = sum(outcome == "waived" for outcome in outcomes)
-    print(f"mutants: {killed} caught, {failed} not caught, {waived_here} waived")
+        print(f"rows whose line is gone or ambiguous: {' '.join(gone)}; fix the line or take the row out")
+    killed = outcomes.count("killed")
+    failed = sum(outcome in FAILED_OUTCOMES for outcome in outcomes)
+    print(f"mutants: {killed} caught, {failed} not caught, {outcomes.count('waived')} waived")
     return 0 if failed == 0 else 1
 
 
@@ -240,14 +355,16 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw")
-    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--total", type=int, default=TOTAL)
     p_draw.add_argument("--seed", default="garlic")
     p_draw.add_argument("--units", nargs="+", default=UNITS)
-    p_draw.add_argument("--test", nargs="+", required=True, help="unit=target:test for each unit")
+    p_draw.add_argument("--test", nargs="+", required=True, help="unit=suite:test for each unit")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
     p_run.add_argument("--ids", nargs="*", default=[])
-    p_run.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    p_run.add_argument("--jobs", type=int, default=1, help="faults built at once")
+    p_run.add_argument("--build-jobs", type=int, default=2)
+    p_run.add_argument("--build", default=os.path.join(ROOT, "build"), help="build folder of the unmutated tree")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
