@@ -322,8 +322,10 @@ def run(args):
         raise SystemExit("no planted-fault rows match the units and ids given")
     check_tree()
 
-    # Top-level rows go last because their build is the longest
-    rows.sort(key=lambda row: (row["test"].startswith("top:"), row["id"]))
+    # Top-level rows go last because their build is the longest. Ids given
+    # on the command line keep their order.
+    order = {key: n for n, key in enumerate(args.ids)}
+    rows.sort(key=lambda row: (row["test"].startswith("top:"), order.get(row["id"], 0), row["id"]))
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     base = baseline(rows, os.path.abspath(args.build), args.build_jobs, work)
