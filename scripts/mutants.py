@@ -320,7 +320,6 @@ def run(args):
             and (not args.ids or row["id"] in args.ids)]
     if not rows:
         raise SystemExit("no planted-fault rows match the units and ids given")
-    check_tree()
 
     # Top-level rows go last because their build is the longest. Ids given
     # on the command line keep their order.
@@ -328,9 +327,27 @@ def run(args):
     rows.sort(key=lambda row: (row["test"].startswith("top:"), order.get(row["id"], 0), row["id"]))
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    base = baseline(rows, os.path.abspath(args.build), args.build_jobs, work)
+
+    # Every line is found in HEAD before anything is built, so a merge that
+    # moved or reformatted a line fails in seconds.
+    lost = {}
+    for row in rows:
+        text = subprocess.run(["git", "-C", ROOT, "show", f"HEAD:{row['file']}"],
+                              capture_output=True, text=True).stdout
+        where = locate(text.splitlines(keepends=True), row)
+        if isinstance(where, str):
+            lost[row["id"]] = where
+            print(f"{row['id']} {row['unit']:5} {where}: {row['file']} near line {row['line']}", flush=True)
+    if args.check:
+        print(f"{len(rows) - len(lost)} of {len(rows)} lines found")
+        return 1 if lost else 0
+    check_tree()
+    base = baseline([row for row in rows if row["id"] not in lost], os.path.abspath(args.build),
+                    args.build_jobs, work)
 
     def one(row):
+        if row["id"] in lost:
+            return lost[row["id"]], 0.0
         outcome, seconds = run_one(row, work, args.build_jobs, base)
         note = waivers[row["id"]] if outcome == "waived" else row["test"]
         print(f"{row['id']} {row['unit']:5} {outcome:16} {seconds:6.0f} s  {note}", flush=True)
@@ -367,6 +384,7 @@ def main():
     p_run.add_argument("--jobs", type=int, default=1, help="faults built at once")
     p_run.add_argument("--build-jobs", type=int, default=2)
     p_run.add_argument("--build", default=os.path.join(ROOT, "build"), help="build folder of the unmutated tree")
+    p_run.add_argument("--check", action="store_true", help="only find each row's line")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
