@@ -216,7 +216,9 @@ def test_line(suite, test):
 def simulate(binary, suite, test, log):
     """'passed', 'failed' or 'time-out' for one test on one simulator."""
     try:
-        sim = subprocess.run([binary, "+verilator+rand+reset+2", f"+TEST={test}"] + test_line(suite, test),
+        # The benches count coverage, which a planted-fault run throws away
+        sim = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+coverage+file+/dev/null",
+                              f"+TEST={test}"] + test_line(suite, test),
                              capture_output=True, text=True, timeout=SIM_TIMEOUT)
     except subprocess.TimeoutExpired:
         return "time-out"
