@@ -71,7 +71,8 @@ gate:
 PNR_TOP    ?= gtm_pfc
 PNR_PARAMS ?=
 PNR_CORES  ?= 2
-PNR_WORK   ?= $(abspath $(BUILD))/pnr/$(PNR_TOP)
+PNR_SPACE  := $() $()
+PNR_WORK   ?= $(abspath $(BUILD))/pnr/$(subst $(PNR_SPACE),_,$(strip $(PNR_TOP) $(PNR_PARAMS)))
 PNR_FLOW   := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
               DESIGN_NAME=$(PNR_TOP) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
 
