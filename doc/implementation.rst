@@ -42,7 +42,7 @@ the tree insertion delay (about 300 ps at WC) lies inside the block only, so
 every input path loses it to hold and every output path adds it to setup.
 Counting the delays from the clock pin of one of the block's own flops would
 model a neighbour on the same tree, but that changes the port budget and is not
-applied.
+applied. Layout repairs the hold paths with delay cells instead (see below).
 
 Synthesis timing (``make synth``) leaves the reset out, because the reset net
 is not buffered before placement. Layout times it like any other input.
@@ -63,6 +63,26 @@ and memory, so we lay it out unit by unit. ``gtm_pfc`` and ``gtm_adm`` (with
 ``gtm_cell`` (about 130,000 cells and 66 macros, both from ``make synth``) need
 reduced sizes, through
 ``FIFO_DEPTH`` and ``NUM_CELLS``. The README lists the layouts that were run.
+
+Hold repair
+-----------
+
+``syn/cts_repair.tcl`` replaces the stock timing repair after clock tree
+synthesis (``SKIP_CTS_REPAIR_TIMING=1``). It repairs setup first and then hold,
+which comes down to delay cells on the input paths. We note the following:
+
+- With the stock hold buffer (``BUFx2``, about 24 ps at WC) every input bit
+  needs about ten cells. On ``gtm_pfc`` the stock repair stopped at its limit
+  of 20% of the instances with -198 ps left, and at a 60% limit it stopped
+  after 19,912 buffers with -93 ps left.
+- The script therefore allows the platform's hold buffers (``HB1xp67`` to
+  ``HB4xp67``, 67 ps for ``HB4xp67`` at WC) for this repair only. The platform
+  lists every ``xp`` cell as don't-use to ease congestion, and the list is
+  restored after the repair. The buffer limit is lifted to 100%.
+- Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
+  flow has no repair after detailed routing and the extracted wires differ from
+  the placement estimate. The repair after global routing uses the same margin
+  with the stock buffers.
 
 Gate-level simulation
 ---------------------
