@@ -84,6 +84,22 @@ which comes down to delay cells on the input paths. We note the following:
   the placement estimate. The repair after global routing uses the same margin
   with the stock buffers.
 
+On ``gtm_pfc`` (``make pnr PNR_TOP=gtm_pfc``) the repair put in 10,914
+``HB4xp67`` cells on 3,914 failing endpoints (24% more cell area) and ended at
++20.0 ps of hold slack on the placement estimate. After global routing no setup
+or hold path failed.
+
+Design rule checks
+------------------
+
+The router counts only the violations it can see in its own search, and
+``syn/pnr_report.tcl`` runs the router's checker once more on the whole final
+layout. The two counts can differ, and ``syn/pnr_check.py`` fails on either.
+A trial layout of the quanta generator alone (``make pnr
+PNR_TOP=gtm_pfc_quanta``, 189 cells) ended with no router violation, but the
+final check found eight end-of-line keep-out and spacing markers on M2 and M3 at
+the pins of two nets.
+
 Gate-level simulation
 ---------------------
 
