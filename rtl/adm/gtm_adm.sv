@@ -268,7 +268,11 @@ module gtm_adm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_spill_ret.valid) begin
+    if (!i_rst_n) begin
+      ret_class_r  <= '0;
+      ret_charge_r <= '0;
+      ret_drop_r   <= 1'b0;
+    end else if (i_spill_ret.valid) begin
       ret_class_r  <= i_spill_ret.cls;
       ret_charge_r <= i_spill_ret.charge;
       ret_drop_r   <= i_spill_ret.drop;
@@ -423,7 +427,10 @@ module gtm_adm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_deq.valid) begin
+    if (!i_rst_n) begin
+      deq_class_r  <= '0;
+      deq_charge_r <= '0;
+    end else if (i_deq.valid) begin
       deq_class_r <= i_deq.cls;
       if (DEEP) begin
         deq_charge_r <= CHARGE_W'(record_bytes(i_deq.bytes));

@@ -29,7 +29,10 @@ module gtm_fifo #(
 
   assign o_push_ready = (count_r != CNT_W'(DEPTH));
   assign o_pop_valid  = (count_r != '0);
-  assign o_pop_data   = mem_r[rd_ptr_r];
+  // The store has no reset. Its head reads as zero while the FIFO is empty, so
+  // an unknown stale word never reaches logic that synthesis merges with the
+  // valid, where a gate-level simulation would carry it into control state.
+  assign o_pop_data   = o_pop_valid ? mem_r[rd_ptr_r] : '0;
   assign o_count      = count_r;
   assign push         = i_push_valid && o_push_ready;
   assign pop          = o_pop_valid && i_pop_ready;
