@@ -54,15 +54,20 @@ synth:
 # GATE-LEVEL SIMULATION (outside CI)
 # The netlist of make synth in Icarus from unknown state, with the platform's
 # cell models and our own macro models.
+# GATE_ARGS passes plusargs, for example +dump_from=20 for a waveform.
 GATE_NETLIST ?= $(SYN_RESULT)/1_2_yosys.v
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_ARGS    ?=
 
 .PHONY: gate
 gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f "$(GATE_NETLIST)" || { echo "no netlist at $(GATE_NETLIST)"; exit 1; }
 	mkdir -p $(BUILD)/gate
+	rm -f $(BUILD)/gate/tb_gate.log
 	iverilog -g2012 -gno-specify -s tb_gate -o $(BUILD)/gate/tb_gate.vvp dv/gate/tb_gate.sv \
 	  dv/unit/ram/asap7_macros.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
-	vvp -n $(BUILD)/gate/tb_gate.vvp | tee $(BUILD)/gate/tb_gate.log
+	vvp -n $(BUILD)/gate/tb_gate.vvp +vcd=$(BUILD)/gate/gate.vcd $(GATE_ARGS) | tee $(BUILD)/gate/tb_gate.log
 	grep -q "^PASS gate" $(BUILD)/gate/tb_gate.log
 
 # LAYOUT (outside CI)

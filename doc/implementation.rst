@@ -69,8 +69,27 @@ Gate-level simulation
 
 ``make gate`` runs ``dv/gate/tb_gate.sv`` in Icarus on the netlist of
 ``make synth`` (``GATE_NETLIST`` picks another), with the platform's RVT cell
-models and our own models of the SRAM macros. Every flop and macro word starts
-unknown. The testbench checks that every control output is known from the
-second reset cycle on, reads the ID register, and sends four frames each way
-(64 to 1,500 bytes, on four classes) that must leave the other port intact and
-in order.
+models and our own models of the SRAM macros. Cell delays are left out
+(``-gno-specify``), and the testbench drives and samples on the falling edge.
+Every flop and macro word starts unknown. The testbench checks that every
+control output is known from the second reset cycle on, reads the ID register,
+and sends four frames each way (64 to 1,500 bytes, on four classes) that must
+leave the other port intact and in order. On the whole block it takes about two
+minutes to compile and two to run.
+
+A register that loads only with its valid and has no reset is normal in the
+RTL, but in the netlist it can make a control output unknown. Synthesis merges
+the valid into the logic that uses the value, for example the adder of a use
+counter, and the cell models then pass the unknown operand on although the
+valid is low. The silicon is not affected, because the merged logic gives the
+same result for every value of the register, but the simulation never
+recovers. Such a register must therefore be reset where it feeds a counter or
+any other control state. The credit registers of ``gtm_adm`` (``deq_charge_r``
+and ``ret_charge_r`` with their class and drop bits) are the case we have met.
+Without their reset the use counts, every XOFF bit and both transmit valids
+are unknown from seven cycles after reset.
+
+To follow an unknown value, ``GATE_ARGS=+dump_from=N`` writes the whole
+netlist to ``gate.vcd`` in the build folder from cycle N on. Flops keep their
+RTL register names in the netlist, so the value can be traced back register by
+register.

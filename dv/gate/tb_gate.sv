@@ -312,6 +312,24 @@ module tb_gate;
     apb_penable = 1'b0;
   endtask
 
+  // WAVEFORM
+  // +dump_from=N writes the whole netlist to the +vcd file from cycle N on.
+  // The reset cycles alone take about 170 MB, so start a few cycles before
+  // the unknown value appears.
+  int    dump_from = -1;
+  string vcd_file = "gate.vcd";
+
+  initial begin
+    void'($value$plusargs("vcd=%s", vcd_file));
+    if ($value$plusargs("dump_from=%d", dump_from)) begin
+      $dumpfile(vcd_file);
+      $dumpvars(0, u_dut);
+      $dumpoff;
+      wait (cycle == dump_from);
+      $dumpon;
+    end
+  end
+
   // SEQUENCE
   initial begin
     logic [31:0] id;
