@@ -7,7 +7,8 @@ module tb_gate;
   localparam int HBM_ID_W = 6;
   localparam int HBM_ADDR_W = 40;
   localparam int RESET_CYCLES = 16;
-  localparam int TIMEOUT_CYCLES = 20_000;
+  localparam int TIMEOUT_CYCLES = 2_000;  // the passing run ends near cycle 250
+  localparam int MAX_ERRORS = 20;
   localparam int NUM_FRAMES = 4;  // each way
   localparam int MAX_BYTES = 1600;
   localparam logic [31:0] ID_VALUE = 32'h47544D01;
@@ -312,6 +313,21 @@ module tb_gate;
     apb_penable = 1'b0;
   endtask
 
+  // WATCHDOG
+  // The APB and stream handshakes wait without limit, so a stuck port or a
+  // netlist that has gone unknown ends the run here. A cycle takes about half
+  // a second on the whole block, so the run also stops after a few errors.
+  always @(negedge clk) begin
+    if (cycle >= TIMEOUT_CYCLES || errors >= MAX_ERRORS) begin
+      if (cycle >= TIMEOUT_CYCLES) begin
+        $display("ERROR: timeout at cycle %0d with %0d and %0d of %0d frames delivered", cycle,
+                 got[0], got[1], NUM_FRAMES);
+      end
+      $display("FAIL gate: %0d errors by cycle %0d", errors, cycle);
+      $finish;
+    end
+  end
+
   // WAVEFORM
   // +dump_from=N writes the whole netlist to the +vcd file from cycle N on.
   // The reset cycles alone take about 170 MB, so start a few cycles before
@@ -347,16 +363,11 @@ module tb_gate;
       for (int f = 0; f < NUM_FRAMES; f++) send_frame(1, f);
     join
 
-    while ((got[0] < NUM_FRAMES || got[1] < NUM_FRAMES) && cycle < TIMEOUT_CYCLES) begin
+    while (got[0] < NUM_FRAMES || got[1] < NUM_FRAMES) begin
       @(negedge clk);
     end
     repeat (64) @(negedge clk);
 
-    if (got[0] < NUM_FRAMES || got[1] < NUM_FRAMES) begin
-      $display("ERROR: timeout at cycle %0d with %0d and %0d of %0d frames delivered", cycle,
-               got[0], got[1], NUM_FRAMES);
-      errors = errors + 1;
-    end
     if (errors == 0) begin
       $display("PASS gate: %0d frames each way at cycle %0d, control outputs known from reset",
                NUM_FRAMES, cycle);
