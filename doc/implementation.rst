@@ -83,11 +83,17 @@ the valid into the logic that uses the value, for example the adder of a use
 counter, and the cell models then pass the unknown operand on although the
 valid is low. The silicon is not affected, because the merged logic gives the
 same result for every value of the register, but the simulation never
-recovers. Such a register must therefore be reset where it feeds a counter or
-any other control state. The credit registers of ``gtm_adm`` (``deq_charge_r``
-and ``ret_charge_r`` with their class and drop bits) are the case we have met.
-Without their reset the use counts, every XOFF bit and both transmit valids
-are unknown from seven cycles after reset.
+recovers. Such a register must therefore be reset, or its output gated by its
+valid at a module boundary, where it feeds a counter or any other control
+state. We have met two cases:
+
+- The credit registers of ``gtm_adm`` (``deq_charge_r`` and ``ret_charge_r``
+  with their class and drop bits). Without a reset the use counts, every XOFF
+  bit and both transmit valids are unknown from seven cycles after reset.
+- The storage of ``gtm_fifo``, read on ``o_pop_data`` while the FIFO is empty.
+  The head of the pool B append queue (``u_pend``) reaches the frame counts of
+  the pool B reader in the first cycle after reset, and the local transmit
+  valid is unknown once the first frame is read.
 
 To follow an unknown value, ``GATE_ARGS=+dump_from=N`` writes the whole
 netlist to ``gate.vcd`` in the build folder from cycle N on. Flops keep their
