@@ -231,12 +231,14 @@ bench's ``tests.txt``.
      - A bad block holding the epoch boundary waited for the next block's
        start map, which cannot be read before the join
      - high
-     - The packer keeps the start map of the boundary block until the join,
-       the boundary counts as a known record start, and a bad block waits
-       only for a block that can be read before the join (reviewer's fix)
-     - Partly built. Reads stop at the boundary as at the committed pointer,
-       so a skip run ends there. The kept start map and the unpacker's wait
-       rule are not built, so the hang remains (known issue). No test
+     - The packer keeps the start map of the last block read before the
+       join (the boundary block, or the block before it when the boundary is
+       lane 1), the boundary counts as a known record start, and a bad block
+       waits only for a block that can be read before the join (reviewer's
+       fix)
+     - Spill bench ``rd_err_boundary`` (boundary inside a block, garbage on
+       the reads before and after the join) and ``rd_err_boundary_lane1``
+       (boundary at lane 1); assertion ``a_wait_before_bnd`` of the unpacker
    * - H3
      - An errored side frame open at the join left the hop cell with no frame
        table entry, so the reader took a stale length

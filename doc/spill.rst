@@ -365,10 +365,13 @@ Re-entry during the hand-over
   join the next read starts at the boundary, and a block read up to it is read
   again from there.
 
-  The boundary is always a record start. A skip run ends there, and the packer
-  keeps the record-start map of the block that holds the boundary until the
-  join, because the next block's header, which normally gives that map, cannot
-  be read before the join.
+  The boundary is always a record start, so a skip run ends there. The last
+  block read before the join is the block that holds the boundary, or the
+  block before it when the boundary is lane 1. The header that repeats its
+  record starts lies past the boundary and cannot be read before the join, so
+  the packer keeps those starts itself. It takes them when it places the first
+  record of the newer epoch, and they are used while reads stop at the
+  boundary.
 
 Join in pool B
   Pool B takes at most one join a cycle, in a cycle with no writer-0 beat, and
@@ -433,10 +436,12 @@ Record starts of a bad block
   The record starts of block ``n`` are taken from the previous map in the
   header of block ``n + 1`` when that burst has landed with a good header, or
   from the packer while it is still filling block ``n`` or ``n + 1`` or while
-  block ``n`` holds the class's epoch boundary. A bad block whose starts are
-  not yet known waits, and the unpacker serves other classes, while the
-  class's next burst is still landing or block ``n + 1`` is sure to be read
-  before the join. With the starts known, a header in the bad block whose
+  block ``n`` is the last block read before the class's epoch boundary. A bad
+  block whose starts are not yet known waits, and the unpacker serves other
+  classes, while the class's next burst is still landing or block ``n + 1``
+  has been filled. Such a block ``n + 1`` is always read before the join,
+  because the only block whose successor is not is the last block before the
+  boundary, and its starts are known. With the starts known, a header in the bad block whose
   check passes and whose length ends exactly at the next known start is used,
   so the frame keeps its length. Any other record starting in the bad block is
   delimited by the starts alone. It runs to the next known start (the first

@@ -237,6 +237,8 @@ module gtm_spill
   logic [NUM_CLASSES-1:0] bnd_valid;
   gtm_spill_pos_t [NUM_CLASSES-1:0] bnd_pos;
   logic [NUM_CLASSES-1:0] bnd_epoch;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] bnd_blk;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] bnd_map;
   logic [NUM_CLASSES-1:0] pack_holds;
   gtm_frame_evt_t         seg_drop;
   logic                   seg_drop_ready;
@@ -272,6 +274,8 @@ module gtm_spill
     .o_bnd_valid        (bnd_valid),
     .o_bnd_pos          (bnd_pos),
     .o_bnd_epoch        (bnd_epoch),
+    .o_bnd_blk          (bnd_blk),
+    .o_bnd_map          (bnd_map),
     .o_holds            (pack_holds),
     .i_seg_valid        (seg_valid),
     .i_seg_idx          (seg_idx),
@@ -409,6 +413,9 @@ module gtm_spill
   // the epoch of its class list. The refill engine sees the limit as the
   // committed pointer, which is a record boundary like the epoch boundary.
   gtm_spill_pos_t [NUM_CLASSES-1:0] read_limit;
+  logic [NUM_CLASSES-1:0]           bnd_live;
+
+  assign bnd_live = bnd_valid & (bnd_epoch ^ i_pb_epoch);
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -419,7 +426,7 @@ module gtm_spill
                    && ((ahead != '0) || (commit[c].lane > bnd_pos[c].lane));
       if (own_epoch_r[c] != i_pb_epoch[c]) begin
         read_limit[c] = rpos[c];
-      end else if (bnd_valid[c] && (bnd_epoch[c] != i_pb_epoch[c]) && bnd_before) begin
+      end else if (bnd_live[c] && bnd_before) begin
         read_limit[c] = bnd_pos[c];
       end else begin
         read_limit[c] = commit[c];
@@ -571,6 +578,9 @@ module gtm_spill
     .i_wblk           (pack_wblk),
     .i_map            (pack_map),
     .i_prev_map       (pack_prev_map),
+    .i_bnd_live       (bnd_live),
+    .i_bnd_blk        (bnd_blk),
+    .i_bnd_map        (bnd_map),
     .o_load         (load),
     .o_load_cls     (load_cls),
     .i_burst_valid  (burst_valid),

@@ -33,6 +33,8 @@ module gtm_spill_pack
   output logic [NUM_CLASSES-1:0]                  o_bnd_valid,  // epoch boundary of the class
   output gtm_spill_pos_t [NUM_CLASSES-1:0]        o_bnd_pos,
   output logic [NUM_CLASSES-1:0]                  o_bnd_epoch,  // epoch of the records past it
+  output logic [NUM_CLASSES-1:0][BLK_W-1:0]       o_bnd_blk,    // last block read before the join
+  output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_bnd_map,    // its record starts below the boundary
   output logic [NUM_CLASSES-1:0]                  o_holds,      // a frame of the class is in hand
 
   // SEGMENTS
@@ -114,6 +116,8 @@ module gtm_spill_pack
   logic [NUM_CLASSES-1:0]  bnd_valid_r;
   gtm_spill_pos_t [NUM_CLASSES-1:0] bnd_pos_r;
   logic [NUM_CLASSES-1:0]  bnd_epoch_r;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] bnd_blk_r;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] bnd_map_r;
 
   // DISPATCH DECISION
   logic [REC_LANES_W-1:0]  head_lanes;
@@ -411,6 +415,21 @@ module gtm_spill_pack
   // Set where the first record whose epoch differs from the unit's own epoch
   // of the class starts, and retired once the pool B list is in that epoch.
   // A record carries no epoch, so this is the only place the ring keeps it.
+  // The record starts of the last block read before the join are kept with
+  // it, because the header that repeats them lies past the boundary. That
+  // block is the one before the boundary when the boundary is lane 1.
+  always_ff @(posedge i_clk) begin
+    if (pack_go && (ctx_idx_r == '0) && !bnd_valid_r[cls] && (ctx_epoch_r != i_own_epoch[cls])) begin
+      if (start_lane == LANE_W'(1)) begin
+        bnd_blk_r[cls] <= wblk_r[cls] - 1'b1;
+        bnd_map_r[cls] <= prev_map_r[cls];
+      end else begin
+        bnd_blk_r[cls] <= wblk_r[cls];
+        bnd_map_r[cls] <= map_r[cls];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bnd_valid_r <= '0;
@@ -435,6 +454,8 @@ module gtm_spill_pack
   assign o_bnd_valid = bnd_valid_r;
   assign o_bnd_pos   = bnd_pos_r;
   assign o_bnd_epoch = bnd_epoch_r;
+  assign o_bnd_blk   = bnd_blk_r;
+  assign o_bnd_map   = bnd_map_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -30,6 +30,9 @@ module gtm_spill_unpack
   input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_wblk,
   input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_map,
   input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_prev_map,
+  input  logic [NUM_CLASSES-1:0]                i_bnd_live,   // reads stop at the epoch boundary
+  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_bnd_blk,
+  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_bnd_map,
 
   // FAILED WRITES
   input  logic [FAIL_ENTRIES-1:0]               i_fail_valid,
@@ -67,6 +70,9 @@ module gtm_spill_unpack
   // BURST SELECTION
   // A bad block whose record starts are not yet known waits while the next
   // block of its class, which repeats them in its header, is still coming.
+  // The starts of the last block before an epoch boundary come from the
+  // packer, so such a block never waits for a read that follows the join.
+  logic [NUM_CLASSES-1:0]  map_kept;
   logic [NUM_CLASSES-1:0]  map_local;
   logic [NUM_CLASSES-1:0]  map_known;
   logic [NUM_CLASSES-1:0]  can_wait;
@@ -85,7 +91,9 @@ module gtm_spill_unpack
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      map_local[c] = (i_wblk[c] == i_head_blk[c]) || (i_wblk[c] == i_head_blk[c] + 1'b1);
+      map_kept[c]  = i_bnd_live[c] && (i_bnd_blk[c] == i_head_blk[c]);
+      map_local[c] = (i_wblk[c] == i_head_blk[c]) || (i_wblk[c] == i_head_blk[c] + 1'b1)
+                     || map_kept[c];
       map_known[c] = map_local[c] || i_next_map_valid[c];
       can_wait[c]  = i_has_next[c] ? i_next_wait[c]
                                    : ((i_wblk[c] - i_head_blk[c]) >= BLK_W'(2));
@@ -150,7 +158,13 @@ module gtm_spill_unpack
   always_ff @(posedge i_clk) begin
     if (o_load) begin
       cap_valid_r <= !o_load_second && map_local[pick];
-      cap_map_r   <= (i_wblk[pick] == i_head_blk[pick]) ? i_map[pick] : i_prev_map[pick];
+      if (map_kept[pick]) begin
+        cap_map_r <= i_bnd_map[pick];
+      end else if (i_wblk[pick] == i_head_blk[pick]) begin
+        cap_map_r <= i_map[pick];
+      end else begin
+        cap_map_r <= i_prev_map[pick];
+      end
     end
   end
 
@@ -691,6 +705,14 @@ module gtm_spill_unpack
   a_blind_progress: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r && blind_r[cls] && !lost_r[cls] && !held_r[cls] |-> (q_start != q) || (fill_r[cls] != '0))
   else $error("gtm_spill_unpack: empty record between two known starts");
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_wait_check
+    logic [BLK_W-1:0] to_bnd;
+    assign to_bnd = i_bnd_blk[c] - i_head_blk[c];
+    a_wait_before_bnd: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_ready[c] && i_head_bad[c] && !map_known[c] && can_wait[c] && i_bnd_live[c]
+      |-> (to_bnd != '0) && !to_bnd[BLK_W-1])
+    else $error("gtm_spill_unpack: class %0d bad block waits for a read after the join", c);
+  end
   a_cell_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(o_cell));
 `endif

@@ -455,6 +455,82 @@
     finish_test(50_000);
   endtask
 
+  // Read errors on the last block read before an epoch boundary. The class
+  // hands over and spills again while its older frames are held in the ring,
+  // so the join waits for them and the records past the boundary can be read
+  // only after it. The older records whose headers lie in the bad block are
+  // delimited by the starts the packer keeps for it. Records are 10 lanes.
+  // After 40 older records the boundary is lane 29 of block 12, which is read
+  // twice, to the boundary and after the join from it, both times with
+  // garbage. After 31 the boundary is lane 1 of block 10, so the kept starts
+  // are those of block 9.
+  task automatic test_rd_err_boundary(input int old_frames, input int bad_reads);
+    int len;
+    int boundary;
+    int kept_block;
+    len = 69;
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    track_packing = 1'b1;
+    hold_ring(0);
+    repeat (old_frames) push_frame(0, len);
+    wait_sent();
+
+    // hand-over at the next SOF, then spill again in the new epoch
+    entry_mode[0] = 0;
+    handover_en = 1'b1;
+    push_frame(0, len);
+    wait_sent();
+    handover_en = 1'b0;
+    if (handovers[0] != 1 || spill_mode[0]) begin
+      fail($sformatf("%0d hand-overs of class 0, spill mode %b", handovers[0], spill_mode[0]));
+    end
+    entry_mode[0] = 1;
+    repeat (12) push_frame(0, len);
+    wait_sent();
+    wait_for_flush();
+    check_block_headers(0);
+    if (entries[0] != 2 || pack_ids[0].size() != old_frames + 12) begin
+      fail($sformatf("%0d entries and %0d packed frames, 2 and %0d expected", entries[0], pack_ids[0].size(),
+                     old_frames + 12));
+    end
+
+    boundary = frames[pack_ids[0][old_frames]].rec_start;
+    kept_block = boundary / RECORD_LANES;
+    if (boundary % RECORD_LANES == 0) begin
+      kept_block--;
+    end
+    $display("epoch boundary at block %0d lane %0d, kept starts of block %0d", boundary / RECORD_LANES,
+             boundary % RECORD_LANES + 1, kept_block);
+    if ((boundary % RECORD_LANES == 0) != (bad_reads == 1)) begin
+      fail("the boundary is not where this case puts it");
+    end
+
+    // reads go in block order from the release, one a block up to the boundary
+    release_ring(0);
+    while (ar_count < kept_block) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_read_error(bad_reads, 2'b10, 1'b1);
+    while (ev_rd_err == 0) begin
+      @(posedge clk);
+    end
+    if (u_pool.joins != 0 || !bad_block.exists(kept_block)) begin
+      fail($sformatf("first read error after %0d joins, block %0d bad %b", u_pool.joins, kept_block,
+                     bad_block.exists(kept_block)));
+    end
+    wait_quiet(100_000);
+    settle_losses();
+    if (u_pool.joins != 1) begin
+      fail($sformatf("%0d joins, 1 expected", u_pool.joins));
+    end
+    $display("bad blocks %0d, frames with a byte in them %0d", bad_block.size(), frames_touching_bad_blocks(0));
+    expect_error_outcome(frames_touching_bad_blocks(0), 0, 0, bad_reads);
+    finish_test(50_000);
+  endtask
+
   // A record header that fails in a good newest block: the skip ends at the committed
   // pointer and returns the charge of the skipped lanes
   task automatic test_skip_at_ring_end();
@@ -686,6 +762,8 @@
       "wr_err_rewrite":     test_wr_err_rewrite();
       "skip_at_ring_end":   test_skip_at_ring_end();
       "rd_slverr_newest":   test_rd_slverr_newest();
+      "rd_err_boundary":    test_rd_err_boundary(40, 2);
+      "rd_err_boundary_lane1": test_rd_err_boundary(31, 1);
       "reset_mid":          test_reset_mid();
       "power_idle":         test_power_idle();
       "random_1":           test_random();
