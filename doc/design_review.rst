@@ -320,3 +320,21 @@ bench's ``tests.txt``.
      - Model ``pipe_near``; spill bench ``handover``, ``handover_60``,
        ``handover_9212``, ``handover_reentry``; top ``handover_exit_60`` to
        ``handover_exit_9212``
+   * - M2
+     - Found in simulation after the review, not by it. Classes 0 to 3 hold
+       pool B and class 5 enters spill mode. Its unused 152-cell guarantee
+       is counted in ``o_pb_resv`` with no free cells behind it, so pool B's
+       ``o_avail_cells`` reaches −78, and its reads inside the guarantee
+       ignore ``i_pb_avail`` and take the last free cells. R5 and S2
+       disagree
+     - high
+     - A class's guarantee is fixed when its ring first takes data, at its
+       own cells and reservations plus the free cells then available beyond
+       one maximum frame, up to 152. Claims are taken off the unit's view of
+       ``i_pb_avail`` like reads. Reads inside the guarantee keep skipping
+       the ``avail`` test, because they use cells the class already holds.
+       Requiring ``avail ≥ 12`` for them as well was rejected, because the
+       class's own unused guarantee is part of ``o_pb_resv`` and would then
+       block its own refill once pool B is otherwise full, which is S2's case
+     - Spill bench ``guarantee_cap``; top ``deep_r5_full``,
+       ``deep_r5_reserve``, ``deep_s2_guarantee``

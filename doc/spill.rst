@@ -201,22 +201,22 @@ all of these hold:
   ``i_pb_main_cells[c]`` and ``resv`` the class's own outstanding
   reservation;
 - the pool B rule: either the class is inside its guarantee
-  (``cells + resv + 8 ≤ 152``), or ``avail ≥ 12``.
+  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 12``.
 
 ``cells`` counts the class list alone. The side run of a class that is handing
 over cannot be read before the join, and the join waits for the class's refill,
 so counting the side run here could stop refill for good. ``avail`` is
 ``i_pb_avail`` less every reservation the unit made in the last
 ``AVAIL_LAT`` + 2 cycles (8 cells for each read issued, ``ceil(len/64)`` for
-each drain-through frame started), because ``o_pb_resv`` reaches
-``i_pb_avail`` that late. A refill read and a drain-through frame can start in
+each drain-through frame started, and each guarantee claimed), because
+``o_pb_resv`` reaches ``i_pb_avail`` that late. A refill read and a drain-through frame can start in
 one cycle, so the drain-through test keeps room for a read as well.
 
 Every read reserves ``BLOCK_CELLS`` = 8 cells, the most cells one block can
 complete. The reservation is released cell by cell as writer 1 takes the cells
 and the rest when the burst has been unpacked. ``o_pb_resv`` is, two cycles
 late, the sum over classes of the reservations of outstanding reads and of
-drain-through frames, plus the unused guarantee ``max(0, 152 − cells − resv)``
+drain-through frames, plus the unused guarantee ``max(0, G[c] − cells − resv)``
 of every class whose ring is not caught up, with ``cells`` the class list
 alone.
 
@@ -234,15 +234,36 @@ single class. A class that must refill at line rate alone needs a
 ``REFILL_CELLS`` of about 400 or more.
 
 Per-class guarantee
-  Each class whose ring is not caught up keeps 152 cells (``MAX_FRAME_CELLS``
-  plus one block) of pool B for its own refill. The effective refill limit is
+  Each class whose ring is not caught up keeps cells of pool B for its own
+  refill, at most 152 (``MAX_FRAME_CELLS`` plus one block). The guarantee is
+  fixed when the ring first takes data, that is in the first cycle in which
+  the class is not caught up:
+
+  ``G[c] = min(152, cells + resv + max(0, avail − 148))``
+
+  The class's own cells and reservations count towards it. When they are
+  released the unused guarantee grows by the same amount, which leaves
+  ``avail`` unchanged, so a class that spills with 152 cells or more in pool
+  B still keeps a full guarantee. Only free
+  cells beyond one maximum frame and four cells of slack can be added, because
+  admission can start an ingress frame before the claim reaches
+  ``o_avail_cells``. One class claims in a cycle, and a claim is taken off
+  ``avail`` like a read, so two claims never count the same cells. ``G[c]``
+  then holds until the ring is caught up again. Since the unused guarantee is
+  part of ``o_pb_resv``, pool B's free cells never fall below its reservations
+  (review case R5). A read inside the guarantee needs no ``avail`` test,
+  because it only turns 8 cells of the class's own unused guarantee into a
+  read reservation. A class that starts spilling while pool B is held by
+  other classes gets a smaller guarantee, or none, and refills under the
+  ``avail`` rule until its ring is caught up.
+
+  The effective refill limit is
   ``max(REFILL_CELLS[c], 152)``, so 152 is the smallest value the register
   block should accept. ``SPILL_CELLS[c]`` must lie above the effective refill
   limit, because refill and drain-through fill pool B up to that limit, and a
   class whose refilled cells reach its spill threshold enters spill mode again
-  at its next SOF. Paused classes therefore cannot take every free cell
-  and stall the refill of a class that is not paused. The guarantee holds only
-  if the cells are free when the class's ring first takes data.
+  at its next SOF. Paused classes therefore cannot take the cells guaranteed
+  to a class that is not paused and stall its refill.
 
 Tracker and unpacker
 ~~~~~~~~~~~~~~~~~~~~
@@ -533,7 +554,7 @@ Latencies and counts
    * - Reservation per read
      - 8 cells
    * - Per-class guarantee
-     - 152 cells
+     - at most 152 cells, fixed when the ring first takes data
    * - Spill bit cleared after the ring is caught up
      - at the first SOF of the class 2 or more cycles later
    * - ``o_pb_join`` after the last older frame's EOF beat on writer 1

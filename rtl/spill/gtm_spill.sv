@@ -185,7 +185,8 @@ module gtm_spill
   logic                                 issue;
   logic                                 drain_resv_valid;
   logic [7:0]                           drain_resv_cells;
-  logic [OWN_WIN-1:0][7:0]              own_resv_r;
+  logic [7:0]                           grant;
+  logic [OWN_WIN-1:0][8:0]              own_resv_r;
   logic signed [AVAIL_W+1:0]            avail_wide;
   logic signed [AVAIL_W-1:0]            avail_comp;
 
@@ -194,8 +195,9 @@ module gtm_spill
       own_resv_r <= '0;
     end else begin
       own_resv_r <= {own_resv_r[OWN_WIN-2:0],
-                     (issue ? 8'(BLOCK_CELLS) : 8'd0)
-                     + (drain_resv_valid ? drain_resv_cells : 8'd0)};
+                     (issue ? 9'(BLOCK_CELLS) : 9'd0)
+                     + (drain_resv_valid ? {1'b0, drain_resv_cells} : 9'd0)
+                     + {1'b0, grant}};
     end
   end
 
@@ -488,6 +490,7 @@ module gtm_spill
     .o_pb_resv          (o_pb_resv),
     .o_class_room       (class_room),
     .o_refill_held      (refill_held),
+    .o_grant            (grant),
     .o_busy             (rd_busy)
   );
 

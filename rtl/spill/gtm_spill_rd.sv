@@ -52,6 +52,7 @@ module gtm_spill_rd
   output logic [CELL_CNT_W-1:0]                  o_pb_resv,
   output logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    o_class_room,
   output logic [NUM_CLASSES-1:0]                 o_refill_held,  // pool B share nearly full
+  output logic [7:0]                             o_grant,        // guarantee cells taken this cycle
 
   output logic                                   o_busy
 );
@@ -109,6 +110,56 @@ module gtm_spill_rd
     end
   end
 
+  // GUARANTEE OF EACH CLASS
+  // A class's guarantee is fixed when its ring first takes data, at the
+  // cells it then uses plus the free cells it may claim, up to 152 in all.
+  // A class already past 152 keeps all 152, because its own cells free them.
+  // A maximum frame is left out of the claim, because admission can start an
+  // ingress frame before the claim reaches o_avail_cells. One class claims a
+  // cycle, and the unit's own window takes the claim off avail from the next
+  // cycle on, as it does for a read.
+  logic [NUM_CLASSES-1:0]                 granted_r;     // guarantee fixed while the ring is active
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    cap_r;         // cells + resv the guarantee covers
+  logic [CLASS_W-1:0]                     claim_cls;
+  logic                                   claim_any;
+  logic signed [AVAIL_W:0]                claim_room;
+  logic [AVAIL_W-1:0]                     claim_want;
+  logic [AVAIL_W-1:0]                     claim_cells;
+
+  always_comb begin
+    claim_cls = '0;
+    claim_any = 1'b0;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      if (i_active[c] && !granted_r[c]) begin
+        claim_cls = CLASS_W'(c);
+        claim_any = 1'b1;
+      end
+    end
+    claim_room  = (AVAIL_W+1)'(i_pb_avail) - (AVAIL_W+1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
+    claim_want  = (used[claim_cls] < AVAIL_W'(GUARANTEE_CELLS))
+                  ? AVAIL_W'(GUARANTEE_CELLS) - used[claim_cls] : '0;
+    claim_cells = '0;
+    if (claim_any && !claim_room[AVAIL_W]) begin
+      claim_cells = (claim_room[AVAIL_W-1:0] < claim_want) ? claim_room[AVAIL_W-1:0] : claim_want;
+    end
+  end
+
+  assign o_grant = 8'(claim_cells);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted_r <= '0;
+      cap_r     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        granted_r[c] <= i_active[c] && (granted_r[c] || (claim_any && claim_cls == CLASS_W'(c)));
+      end
+      if (claim_any) begin
+        cap_r[claim_cls] <= (claim_want == '0) ? AVAIL_W'(GUARANTEE_CELLS) : used[claim_cls] + claim_cells;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_r   <= '0;
@@ -118,7 +169,7 @@ module gtm_spill_rd
       for (int c = 0; c < NUM_CLASSES; c++) begin
         data_r[c]   <= has_data[c] && rseg_ok_r[c];
         below_r[c]  <= (used[c] < limit_r[c]);
-        inside_r[c] <= (used[c] + AVAIL_W'(BLOCK_CELLS) <= AVAIL_W'(GUARANTEE_CELLS));
+        inside_r[c] <= granted_r[c] && (used[c] + AVAIL_W'(BLOCK_CELLS) <= cap_r[c]);
       end
     end
   end
@@ -322,8 +373,7 @@ module gtm_spill_rd
       resv_copy_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        held_r[c] <= (i_active[c] && (used[c] < AVAIL_W'(GUARANTEE_CELLS)))
-                     ? AVAIL_W'(GUARANTEE_CELLS) - used[c] : '0;
+        held_r[c] <= (granted_r[c] && i_active[c] && (used[c] < cap_r[c])) ? cap_r[c] - used[c] : '0;
         resv_copy_r[c] <= resv_now[c];
       end
     end

@@ -161,6 +161,36 @@
     finish_test();
   endtask
 
+  // Class 0 starts spilling while class 1 holds all of pool B but about 100
+  // cells. Its guarantee then covers only free cells, so pool B free cells
+  // never fall below the reservations, and class 0 still drains through the
+  // pool rule. Class 1 is released at the end.
+  task automatic test_guarantee_cap();
+    int least;
+    int least_free;
+    start();
+    entry_mode[0] = 1;
+    u_pool.pause_class(1, 1'b1);
+    u_pool.add_backlog(1, u_pool.free_cells() - 100);
+    wait_cycles(8);
+    least = POOL_CELLS;
+    least_free = POOL_CELLS;
+    push_random(60, 1, 200, 1500);
+    while (tx_q.size() > 0 || adm_busy || class_q[0].size() > 0) begin
+      @(posedge clk);
+      if (u_pool.free_cells() - int'(pb_resv) < least) least = u_pool.free_cells() - int'(pb_resv);
+      if (u_pool.free_cells() < least_free) least_free = u_pool.free_cells();
+      if (cycle > 300_000) fail("class 0 did not drain with pool B held by class 1");
+    end
+    $display("pool B with class 1 holding it: least free cells %0d, least free less reservations %0d, o_pb_resv %0d at most",
+             least_free, least, max_pb_resv);
+    if (least < 0) begin
+      fail($sformatf("pool B free cells fell %0d below the reservations", -least));
+    end
+    release_ring(1);
+    finish_test();
+  endtask
+
   task automatic test_line_rate(input int low, input int high, input int count);
     longint in_start;
     longint out_start;
@@ -744,6 +774,7 @@
       "full_bursts":        test_full_bursts();
       "refill_limit":       test_refill_limit();
       "refill_pool_rule":   test_refill_pool_rule();
+      "guarantee_cap":      test_guarantee_cap();
       "line_rate":          test_line_rate(60, 9212, 700);
       "line_rate_small":    test_line_rate(65, 65, 40000);
       "jumbo_segment":      test_jumbo_segment();
