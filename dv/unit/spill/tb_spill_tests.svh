@@ -351,6 +351,10 @@
     longint written_mid;
     int     joins_seen;
     start();
+    // One class refills 60% of line rate only with a refill target well above
+    // the 152-cell floor, so the targets are the registers' reset values
+    cfg.spill_cells[0] <= CELL_CNT_W'(512);
+    cfg.refill_cells[0] <= CELL_CNT_W'(480);
     entry_mode[0] = 2;
     rate_gbps = 60;
     handover_en = 1'b1;
