@@ -228,6 +228,7 @@ module tb_spill;
   int        room_stalls = 0;
   int        exits[NUM_CLASSES];
   int        entries[NUM_CLASSES];
+  int        entries_before_join[NUM_CLASSES];  // entries while a hand-over waits for its join
   longint    spill_cycles[NUM_CLASSES];
 
   bit     adm_busy = 1'b0;
@@ -727,6 +728,9 @@ module tb_spill;
           end else if (!spill_mode[c]) begin
             mode_nxt[c] = 1'b1;
             entries[c]++;
+            if (pb_epoch_q[c] != ep_m[c]) begin
+              entries_before_join[c]++;
+            end
             if (verbose) begin
               $display("cycle %0d: class %0d enters spill mode, %0d cells, %0d available", cycle, c, pb_class_cells[c],
                        pb_avail);
@@ -1437,6 +1441,7 @@ module tb_spill;
       ring_open[c] = 1'b0;
       exits[c] = 0;
       entries[c] = 0;
+      entries_before_join[c] = 0;
       spill_cycles[c] = 0;
       max_class_cells[c] = 0;
       pack_lanes[c] = 0;

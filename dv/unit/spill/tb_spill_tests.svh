@@ -346,7 +346,8 @@
   // steady 60% load: its later frames go to pool B in a side run, the spill
   // unit requests the join once its older frames are written, and nothing is
   // written to HBM afterwards. With reentry set, egress pauses again and
-  // again, so the class often spills again before the join.
+  // again, long enough for the class to reach its spill threshold, so it
+  // spills again before a join at least once.
   task automatic test_handover(input int low, input int high, input int count, input bit reentry);
     longint written_mid;
     int     joins_seen;
@@ -367,7 +368,7 @@
       repeat (12) begin
         wait_cycles(1500 + int'($urandom % 3000));
         u_pool.pause_class(0, 1'b1);
-        wait_cycles(200 + int'($urandom % 1500));
+        wait_cycles(1000 + int'($urandom % 3000));
         u_pool.pause_class(0, 1'b0);
       end
     end
@@ -375,8 +376,10 @@
     written_mid = u_hbm.bytes_written;
     joins_seen = u_pool.joins;
     wait_cycles(8000);
-    $display("class 0: %0d entries, %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
-             entries[0], handovers[0], u_pool.joins, u_pool.side_frames, u_hbm.bytes_written - written_mid);
+    $display("class 0: %0d entries (%0d before a join), %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
+             entries[0], entries_before_join[0], handovers[0], u_pool.joins, u_pool.side_frames,
+             u_hbm.bytes_written - written_mid);
+    if (reentry && entries_before_join[0] == 0) fail("class 0 never spilled again before a join");
     if (tx_q.size() == 0) fail("the offered load ended inside the measurement window");
     if (handovers[0] == 0 || u_pool.joins == 0) fail("class 0 never left spill mode by a hand-over");
     if (u_pool.joins != handovers[0] && u_pool.joins + 1 != handovers[0])
