@@ -162,7 +162,9 @@
   endtask
 
   // Class 0 starts spilling while class 1 holds all of pool B but about 100
-  // cells. Its guarantee then covers only free cells, so pool B free cells
+  // cells. i_pb_avail is held at 4 at first, so its frames cannot drain
+  // through and its ring takes data with no cells to claim. Its guarantee
+  // then covers no cells, so once i_pb_avail is released pool B's free cells
   // never fall below the reservations, and class 0 still drains through the
   // pool rule. Class 1 is released at the end.
   task automatic test_guarantee_cap();
@@ -172,18 +174,23 @@
     entry_mode[0] = 1;
     u_pool.pause_class(1, 1'b1);
     u_pool.add_backlog(1, u_pool.free_cells() - 100);
+    u_pool.force_avail(1'b1, 4);
     wait_cycles(8);
     least = POOL_CELLS;
     least_free = POOL_CELLS;
     push_random(60, 1, 200, 1500);
     while (tx_q.size() > 0 || adm_busy || class_q[0].size() > 0) begin
       @(posedge clk);
+      if (u_pool.avail_forced && write_bursts >= 4) u_pool.force_avail(1'b0, 0);
       if (u_pool.free_cells() - int'(pb_resv) < least) least = u_pool.free_cells() - int'(pb_resv);
       if (u_pool.free_cells() < least_free) least_free = u_pool.free_cells();
       if (cycle > 300_000) fail("class 0 did not drain with pool B held by class 1");
     end
-    $display("pool B with class 1 holding it: least free cells %0d, least free less reservations %0d, o_pb_resv %0d at most",
-             least_free, least, max_pb_resv);
+    $display("pool B with class 1 holding it: least free cells %0d, least free less reservations %0d, o_pb_resv %0d at most, %0d blocks read",
+             least_free, least, max_pb_resv, u_hbm.read_bursts);
+    if (u_hbm.read_bursts == 0) begin
+      fail("class 0 never refilled from its ring");
+    end
     if (least < 0) begin
       fail($sformatf("pool B free cells fell %0d below the reservations", -least));
     end
