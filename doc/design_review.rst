@@ -232,12 +232,14 @@ bench's ``tests.txt``.
      - A bad block holding the epoch boundary waited for the next block's
        start map, which cannot be read before the join
      - high
-     - The packer keeps the start map of the boundary block until the join,
-       the boundary counts as a known record start, and a bad block waits
-       only for a block that can be read before the join (reviewer's fix)
-     - Partly built. Reads stop at the boundary as at the committed pointer,
-       so a skip run ends there. The kept start map and the unpacker's wait
-       rule are not built, so the hang remains (known issue). No test
+     - The packer keeps the start map of the last block read before the
+       join (the boundary block, or the block before it when the boundary is
+       lane 1), the boundary counts as a known record start, and a bad block
+       waits only for a block that can be read before the join (reviewer's
+       fix)
+     - Spill bench ``rd_err_boundary`` (boundary inside a block, garbage on
+       the reads before and after the join) and ``rd_err_boundary_lane1``
+       (boundary at lane 1); assertion ``a_wait_before_bnd`` of the unpacker
    * - H3
      - An errored side frame open at the join left the hop cell with no frame
        table entry, so the reader took a stale length
@@ -321,6 +323,24 @@ bench's ``tests.txt``.
      - Model ``pipe_near``; spill bench ``handover``, ``handover_60``,
        ``handover_9212``, ``handover_reentry``; top ``handover_exit_60`` to
        ``handover_exit_9212``
+   * - M2
+     - Found in simulation after the review, not by it. Classes 0 to 3 hold
+       pool B and class 5 enters spill mode. Its unused 152-cell guarantee
+       is counted in ``o_pb_resv`` with no free cells behind it, so pool B's
+       ``o_avail_cells`` reaches −78, and its reads inside the guarantee
+       ignore ``i_pb_avail`` and take the last free cells. R5 and S2
+       disagree
+     - high
+     - A class's guarantee is fixed when its ring first takes data, at its
+       own cells and reservations plus the free cells then available beyond
+       one maximum frame, up to 152. Claims are taken off the unit's view of
+       ``i_pb_avail`` like reads. Reads inside the guarantee keep skipping
+       the ``avail`` test, because they use cells the class already holds.
+       Requiring ``avail ≥ 12`` for them as well was rejected, because the
+       class's own unused guarantee is part of ``o_pb_resv`` and would then
+       block its own refill once pool B is otherwise full, which is S2's case
+     - Spill bench ``guarantee_cap``; top ``deep_r5_full``,
+       ``deep_r5_reserve``, ``deep_s2_guarantee``
    * - N1
      - The staged-frame rule of the spill notes named ``o_caught_up`` (the
        near bit) as the drain-through condition. A frame staged while 61
@@ -359,17 +379,21 @@ bench's ``tests.txt``.
        kept, so the frames of that block are lost or the class waits for a
        join that needs them
      - high
-     - Keep the start map of the block holding the last lane before the
-       boundary
-     - See the known issues
+     - The packer keeps the record starts of the block holding the last lane
+       before the boundary: the boundary block, or the block before it when
+       the boundary is at lane 1. The unpacker uses them while reads stop at
+       the boundary (the rest of H2)
+     - Spill bench ``rd_err_boundary``, ``rd_err_boundary_lane1``
    * - N5
      - A class whose first spilled frame fails the drain test for lack of
        pool B room gets its 152-cell guarantee counted with no free cells
        behind it, and refill reads inside the guarantee do not test
        ``i_pb_avail``, so promised cells can run out
      - high
-     - Reads inside the guarantee and drain-through also need hard room
-     - Top ``deep_r5_full``
+     - The guarantee is capped by the free cells when the ring first takes
+       data (row M2). Hard room for reads inside the guarantee was rejected
+       for the reason given there
+     - Spill bench ``guarantee_cap``; top ``deep_r5_full``
    * - N6
      - Under load the ring is still up to 64 blocks behind at the hand-over,
        so frames staged before the switch are packed and written after the

@@ -161,6 +161,43 @@
     finish_test();
   endtask
 
+  // Class 0 starts spilling while class 1 holds all of pool B but about 100
+  // cells. i_pb_avail is held at 4 at first, so its frames cannot drain
+  // through and its ring takes data with no cells to claim. Its guarantee
+  // then covers no cells, so once i_pb_avail is released pool B's free cells
+  // never fall below the reservations, and class 0 still drains through the
+  // pool rule. Class 1 is released at the end.
+  task automatic test_guarantee_cap();
+    int least;
+    int least_free;
+    start();
+    entry_mode[0] = 1;
+    u_pool.pause_class(1, 1'b1);
+    u_pool.add_backlog(1, u_pool.free_cells() - 100);
+    u_pool.force_avail(1'b1, 4);
+    wait_cycles(8);
+    least = POOL_CELLS;
+    least_free = POOL_CELLS;
+    push_random(60, 1, 200, 1500);
+    while (tx_q.size() > 0 || adm_busy || class_q[0].size() > 0) begin
+      @(posedge clk);
+      if (u_pool.avail_forced && write_bursts >= 4) u_pool.force_avail(1'b0, 0);
+      if (u_pool.free_cells() - int'(pb_resv) < least) least = u_pool.free_cells() - int'(pb_resv);
+      if (u_pool.free_cells() < least_free) least_free = u_pool.free_cells();
+      if (cycle > 300_000) fail("class 0 did not drain with pool B held by class 1");
+    end
+    $display("pool B with class 1 holding it: least free cells %0d, least free less reservations %0d, o_pb_resv %0d at most, %0d blocks read",
+             least_free, least, max_pb_resv, u_hbm.read_bursts);
+    if (u_hbm.read_bursts == 0) begin
+      fail("class 0 never refilled from its ring");
+    end
+    if (least < 0) begin
+      fail($sformatf("pool B free cells fell %0d below the reservations", -least));
+    end
+    release_ring(1);
+    finish_test();
+  endtask
+
   task automatic test_line_rate(input int low, input int high, input int count);
     longint in_start;
     longint out_start;
@@ -316,11 +353,16 @@
   // steady 60% load: its later frames go to pool B in a side run, the spill
   // unit requests the join once its older frames are written, and nothing is
   // written to HBM afterwards. With reentry set, egress pauses again and
-  // again, so the class often spills again before the join.
+  // again, long enough for the class to reach its spill threshold, so it
+  // spills again before a join at least once.
   task automatic test_handover(input int low, input int high, input int count, input bit reentry);
     longint written_mid;
     int     joins_seen;
     start();
+    // One class refills 60% of line rate only with a refill target well above
+    // the 152-cell floor, so the targets are the registers' reset values
+    cfg.spill_cells[0] <= CELL_CNT_W'(512);
+    cfg.refill_cells[0] <= CELL_CNT_W'(480);
     entry_mode[0] = 2;
     rate_gbps = 60;
     handover_en = 1'b1;
@@ -333,7 +375,7 @@
       repeat (12) begin
         wait_cycles(1500 + int'($urandom % 3000));
         u_pool.pause_class(0, 1'b1);
-        wait_cycles(200 + int'($urandom % 1500));
+        wait_cycles(1000 + int'($urandom % 3000));
         u_pool.pause_class(0, 1'b0);
       end
     end
@@ -341,8 +383,10 @@
     written_mid = u_hbm.bytes_written;
     joins_seen = u_pool.joins;
     wait_cycles(8000);
-    $display("class 0: %0d entries, %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
-             entries[0], handovers[0], u_pool.joins, u_pool.side_frames, u_hbm.bytes_written - written_mid);
+    $display("class 0: %0d entries (%0d before a join), %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
+             entries[0], entries_before_join[0], handovers[0], u_pool.joins, u_pool.side_frames,
+             u_hbm.bytes_written - written_mid);
+    if (reentry && entries_before_join[0] == 0) fail("class 0 never spilled again before a join");
     if (tx_q.size() == 0) fail("the offered load ended inside the measurement window");
     if (handovers[0] == 0 || u_pool.joins == 0) fail("class 0 never left spill mode by a hand-over");
     if (u_pool.joins != handovers[0] && u_pool.joins + 1 != handovers[0])
@@ -452,6 +496,82 @@
     wait_quiet(50_000);
     settle_losses();
     expect_error_outcome(2, 0, 0, 1);
+    finish_test(50_000);
+  endtask
+
+  // Read errors on the last block read before an epoch boundary. The class
+  // hands over and spills again while its older frames are held in the ring,
+  // so the join waits for them and the records past the boundary can be read
+  // only after it. The older records whose headers lie in the bad block are
+  // delimited by the starts the packer keeps for it. Records are 10 lanes.
+  // After 40 older records the boundary is lane 29 of block 12, which is read
+  // twice, to the boundary and after the join from it, both times with
+  // garbage. After 31 the boundary is lane 1 of block 10, so the kept starts
+  // are those of block 9.
+  task automatic test_rd_err_boundary(input int old_frames, input int bad_reads);
+    int len;
+    int boundary;
+    int kept_block;
+    len = 69;
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    track_packing = 1'b1;
+    hold_ring(0);
+    repeat (old_frames) push_frame(0, len);
+    wait_sent();
+
+    // hand-over at the next SOF, then spill again in the new epoch
+    entry_mode[0] = 0;
+    handover_en = 1'b1;
+    push_frame(0, len);
+    wait_sent();
+    handover_en = 1'b0;
+    if (handovers[0] != 1 || spill_mode[0]) begin
+      fail($sformatf("%0d hand-overs of class 0, spill mode %b", handovers[0], spill_mode[0]));
+    end
+    entry_mode[0] = 1;
+    repeat (12) push_frame(0, len);
+    wait_sent();
+    wait_for_flush();
+    check_block_headers(0);
+    if (entries[0] != 2 || pack_ids[0].size() != old_frames + 12) begin
+      fail($sformatf("%0d entries and %0d packed frames, 2 and %0d expected", entries[0], pack_ids[0].size(),
+                     old_frames + 12));
+    end
+
+    boundary = frames[pack_ids[0][old_frames]].rec_start;
+    kept_block = boundary / RECORD_LANES;
+    if (boundary % RECORD_LANES == 0) begin
+      kept_block--;
+    end
+    $display("epoch boundary at block %0d lane %0d, kept starts of block %0d", boundary / RECORD_LANES,
+             boundary % RECORD_LANES + 1, kept_block);
+    if ((boundary % RECORD_LANES == 0) != (bad_reads == 1)) begin
+      fail("the boundary is not where this case puts it");
+    end
+
+    // reads go in block order from the release, one a block up to the boundary
+    release_ring(0);
+    while (ar_count < kept_block) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_read_error(bad_reads, 2'b10, 1'b1);
+    while (ev_rd_err == 0) begin
+      @(posedge clk);
+    end
+    if (u_pool.joins != 0 || !bad_block.exists(kept_block)) begin
+      fail($sformatf("first read error after %0d joins, block %0d bad %b", u_pool.joins, kept_block,
+                     bad_block.exists(kept_block)));
+    end
+    wait_quiet(100_000);
+    settle_losses();
+    if (u_pool.joins != 1) begin
+      fail($sformatf("%0d joins, 1 expected", u_pool.joins));
+    end
+    $display("bad blocks %0d, frames with a byte in them %0d", bad_block.size(), frames_touching_bad_blocks(0));
+    expect_error_outcome(frames_touching_bad_blocks(0), 0, 0, bad_reads);
     finish_test(50_000);
   endtask
 
@@ -668,6 +788,7 @@
       "full_bursts":        test_full_bursts();
       "refill_limit":       test_refill_limit();
       "refill_pool_rule":   test_refill_pool_rule();
+      "guarantee_cap":      test_guarantee_cap();
       "line_rate":          test_line_rate(60, 9212, 700);
       "line_rate_small":    test_line_rate(65, 65, 40000);
       "jumbo_segment":      test_jumbo_segment();
@@ -686,6 +807,8 @@
       "wr_err_rewrite":     test_wr_err_rewrite();
       "skip_at_ring_end":   test_skip_at_ring_end();
       "rd_slverr_newest":   test_rd_slverr_newest();
+      "rd_err_boundary":    test_rd_err_boundary(40, 2);
+      "rd_err_boundary_lane1": test_rd_err_boundary(31, 1);
       "reset_mid":          test_reset_mid();
       "power_idle":         test_power_idle();
       "random_1":           test_random();
