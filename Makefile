@@ -29,6 +29,9 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) --top-module gtm_top rtl/lint_waivers.vlt
 	slang --top gtm_top -f $(RTL_F) --quiet
 	python3 scripts/check_regs_header.py
+	@for file in $(RTL_SRCS); do \
+	  verible-verilog-format --verify $$file || { echo "$$file is not formatted"; exit 1; }; \
+	done
 
 # ELABORATION CHECKS
 elab:

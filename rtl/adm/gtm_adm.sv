@@ -2,47 +2,47 @@
 module gtm_adm
   import gtm_pkg::*;
 #(
-  parameter bit DEEP = 1'b0  // 0: local to span (cells), 1: span to local (bytes, spill)
+    parameter bit DEEP = 1'b0  // 0: local to span (cells), 1: span to local (bytes, spill)
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  gtm_adm_cfg_t                           i_cfg,
-  // The spill settings are shared with the spill unit, which reads the rest
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  gtm_spill_cfg_t                         i_spill_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input gtm_adm_cfg_t   i_cfg,
+    // The spill settings are shared with the spill unit, which reads the rest
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gtm_spill_cfg_t i_spill_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // FRAMES FROM PFC RECEIVE
-  input  logic                                   i_in_valid,
-  input  gtm_beat_t                              i_in_beat,
+    // FRAMES FROM PFC RECEIVE
+    input logic      i_in_valid,
+    input gtm_beat_t i_in_beat,
 
-  // TO THE CELL POOL, WRITER 0 (never waits)
-  output logic                                   o_pool_valid,
-  output gtm_beat_t                              o_pool_beat,
-  input  logic signed [AVAIL_W-1:0]              i_pool_avail,
-  input  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pool_class_cells,
+    // TO THE CELL POOL, WRITER 0 (never waits)
+    output logic                                          o_pool_valid,
+    output gtm_beat_t                                     o_pool_beat,
+    input  logic signed [    AVAIL_W-1:0]                 i_pool_avail,
+    input  logic        [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pool_class_cells,
 
-  // TO THE SPILL STAGING (DEEP only, never waits)
-  output logic                                   o_spill_valid,
-  output gtm_beat_t                              o_spill_beat,
-  input  logic                                   i_spill_room,
-  input  gtm_charge_ret_t                        i_spill_ret,
-  output logic [NUM_CLASSES-1:0]                 o_spill_mode,
+    // TO THE SPILL STAGING (DEEP only, never waits)
+    output logic                              o_spill_valid,
+    output gtm_beat_t                         o_spill_beat,
+    input  logic                              i_spill_room,
+    input  gtm_charge_ret_t                   i_spill_ret,
+    output logic            [NUM_CLASSES-1:0] o_spill_mode,
 
-  // SPILL EXIT BY HAND-OVER (DEEP only)
-  output logic [NUM_CLASSES-1:0]                 o_spill_epoch,
-  input  logic [NUM_CLASSES-1:0]                 i_spill_caught,
-  input  logic [NUM_CLASSES-1:0]                 i_pool_epoch,
+    // SPILL EXIT BY HAND-OVER (DEEP only)
+    output logic [NUM_CLASSES-1:0] o_spill_epoch,
+    input  logic [NUM_CLASSES-1:0] i_spill_caught,
+    input  logic [NUM_CLASSES-1:0] i_pool_epoch,
 
-  // CREDIT FROM THE SCHEDULER
-  input  gtm_frame_evt_t                         i_deq,
+    // CREDIT FROM THE SCHEDULER
+    input gtm_frame_evt_t i_deq,
 
-  // FLOW CONTROL AND STATUS
-  output logic [NUM_CLASSES-1:0]                 o_xoff,
-  output logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] o_use,
-  output logic [BYTE_CNT_W-1:0]                  o_total,
-  output logic [BYTE_CNT_W-1:0]                  o_headroom,
-  output gtm_adm_evt_t                           o_evt
+    // FLOW CONTROL AND STATUS
+    output logic         [NUM_CLASSES-1:0]                 o_xoff,
+    output logic         [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] o_use,
+    output logic         [ BYTE_CNT_W-1:0]                 o_total,
+    output logic         [ BYTE_CNT_W-1:0]                 o_headroom,
+    output gtm_adm_evt_t                                   o_evt
 );
 
   localparam int CHARGE_W = LEN_W + 1;
@@ -61,18 +61,18 @@ module gtm_adm
   } target_e;
 
   // SAMPLED POOL AND STAGING STATE
-  logic signed [AVAIL_W-1:0]   avail_r;
-  logic [AVAIL_WIN-1:0]        pool_hist_r;  // pool beats steered 1 to AVAIL_WIN cycles ago
-  logic [AVAIL_WIN-1:0]        hand_hist_r;  // hand-overs in the same cycles
-  logic [WIN_CNT_W-1:0]        pool_recent;
-  logic signed [ROOM_W-1:0]    avail_eff;
-  logic                        pool_room_r;
-  logic                        hand_room_r;
-  logic [NUM_CLASSES-1:0]      caught_r;
-  logic [NUM_CLASSES-1:0]      pool_epoch_r;
-  logic                        pool_low_r;
-  logic                        spill_room_r;
-  logic [NUM_CLASSES-1:0]      class_full_r;
+  logic signed [    AVAIL_W-1:0] avail_r;
+  logic        [  AVAIL_WIN-1:0] pool_hist_r;  // pool beats steered 1 to AVAIL_WIN cycles ago
+  logic        [  AVAIL_WIN-1:0] hand_hist_r;  // hand-overs in the same cycles
+  logic        [  WIN_CNT_W-1:0] pool_recent;
+  logic signed [     ROOM_W-1:0] avail_eff;
+  logic                          pool_room_r;
+  logic                          hand_room_r;
+  logic        [NUM_CLASSES-1:0] caught_r;
+  logic        [NUM_CLASSES-1:0] pool_epoch_r;
+  logic                          pool_low_r;
+  logic                          spill_room_r;
+  logic        [NUM_CLASSES-1:0] class_full_r;
 
   // These samples run in reset too, so they are valid when reset ends
   always_ff @(posedge i_clk) begin
@@ -99,23 +99,24 @@ module gtm_adm
   always_ff @(posedge i_clk) begin
     pool_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS));
     hand_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS + 1));
-    pool_low_r  <= (avail_eff < ROOM_W'(MAX_FRAME_CELLS))
-                || (avail_eff < $signed(ROOM_W'(i_spill_cfg.reserve_cells)));
+    pool_low_r <= (avail_eff < ROOM_W'(MAX_FRAME_CELLS)) || (avail_eff < $signed(
+        ROOM_W'(i_spill_cfg.reserve_cells)
+    ));
   end
 
   // STEERING STAGE
-  logic [NUM_CLASSES-1:0]      over;
-  logic [NUM_CLASSES-1:0]      spill_r;
-  logic [NUM_CLASSES-1:0]      spill_nxt;
-  logic [NUM_CLASSES-1:0]      ring_zero;
-  logic [NUM_CLASSES-1:0]      spill_open;
-  logic [NUM_CLASSES-1:0]      spill_pend;
-  logic [NUM_CLASSES-1:0]      spill_sof;
-  logic [NUM_CLASSES-1:0]      spill_set;
-  logic [NUM_CLASSES-1:0]      spill_clear;
-  logic [NUM_CLASSES-1:0]      epoch_r;
-  logic [NUM_CLASSES-1:0]      epoch_nxt;
-  logic [NUM_CLASSES-1:0]      hand;
+  logic      [NUM_CLASSES-1:0] over;
+  logic      [NUM_CLASSES-1:0] spill_r;
+  logic      [NUM_CLASSES-1:0] spill_nxt;
+  logic      [NUM_CLASSES-1:0] ring_zero;
+  logic      [NUM_CLASSES-1:0] spill_open;
+  logic      [NUM_CLASSES-1:0] spill_pend;
+  logic      [NUM_CLASSES-1:0] spill_sof;
+  logic      [NUM_CLASSES-1:0] spill_set;
+  logic      [NUM_CLASSES-1:0] spill_clear;
+  logic      [NUM_CLASSES-1:0] epoch_r;
+  logic      [NUM_CLASSES-1:0] epoch_nxt;
+  logic      [NUM_CLASSES-1:0] hand;
   logic                        hand_ok;
   logic                        set_fires;
   logic                        frame_epoch_r;
@@ -129,20 +130,20 @@ module gtm_adm
   gtm_beat_t                   s2_beat_r;
 
   logic                        frame_open_r;
-  logic [CLASS_W-1:0]          frame_class_r;
+  logic      [    CLASS_W-1:0] frame_class_r;
   target_e                     frame_target_r;
-  logic [BEAT_CNT_W-1:0]       frame_beats_r;
+  logic      [ BEAT_CNT_W-1:0] frame_beats_r;
   logic                        in_sof;
   logic                        in_eof;
-  logic [CLASS_W-1:0]          in_class;
+  logic      [    CLASS_W-1:0] in_class;
   logic                        to_spill;
   logic                        room;
   target_e                     sof_target;
   target_e                     target;
-  logic [BEAT_CNT_W-1:0]       beats_before;
-  logic [LEN_W-1:0]            frame_bytes;
-  logic [CHARGE_W-1:0]         frame_charge;
-  logic [NBYTES_W+1:0]         tail_bytes;  // last beat rounded up to 8 bytes
+  logic      [ BEAT_CNT_W-1:0] beats_before;
+  logic      [      LEN_W-1:0] frame_bytes;
+  logic      [   CHARGE_W-1:0] frame_charge;
+  logic      [   NBYTES_W+1:0] tail_bytes;  // last beat rounded up to 8 bytes
 
   assign in_sof   = i_in_valid && i_in_beat.sof;
   assign in_class = i_in_beat.cls;
@@ -152,14 +153,14 @@ module gtm_adm
   // A hand-over needs the previous one joined (pool epoch equal to ours) and
   // room for the frame and its join cell.
   always_comb begin
-    to_spill = 1'b0;
+    to_spill  = 1'b0;
     set_fires = 1'b0;
     hand_ok   = 1'b0;
     if (DEEP) begin
       set_fires = i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r);
       hand_ok   = spill_r[in_class] && caught_r[in_class] && !set_fires && hand_room_r
                && (pool_epoch_r[in_class] == epoch_r[in_class]);
-      to_spill  = (spill_r[in_class] && !hand_ok) || set_fires;
+      to_spill = (spill_r[in_class] && !hand_ok) || set_fires;
     end
     room = to_spill ? spill_room_r : pool_room_r;
     if (!i_cfg.lossless[in_class] && (over[in_class] || !room)) begin
@@ -189,10 +190,8 @@ module gtm_adm
   // Frame length and charge at EOF
   always_comb begin
     beats_before = in_sof ? '0 : frame_beats_r;
-    tail_bytes   = ((NBYTES_W + 2)'(i_in_beat.nbytes) + (NBYTES_W + 2)'(8))
-                 & ~(NBYTES_W + 2)'(7);
-    frame_bytes  = LEN_W'({beats_before, NBYTES_W'(0)})
-                 + LEN_W'(i_in_beat.nbytes) + LEN_W'(1);
+    tail_bytes   = ((NBYTES_W + 2)'(i_in_beat.nbytes) + (NBYTES_W + 2)'(8)) & ~(NBYTES_W + 2)'(7);
+    frame_bytes  = LEN_W'({beats_before, NBYTES_W'(0)}) + LEN_W'(i_in_beat.nbytes) + LEN_W'(1);
     if (DEEP) begin
       frame_charge = CHARGE_W'({beats_before, NBYTES_W'(0)}) + CHARGE_W'(tail_bytes)
                    + CHARGE_W'(RECORD_HDR_BYTES);
@@ -209,8 +208,8 @@ module gtm_adm
       frame_beats_r  <= '0;
       frame_epoch_r  <= 1'b0;
     end else if (i_in_valid && (target != TGT_NONE)) begin
-      frame_open_r   <= !i_in_beat.eof;
-      frame_beats_r  <= beats_before + BEAT_CNT_W'(1);
+      frame_open_r  <= !i_in_beat.eof;
+      frame_beats_r <= beats_before + BEAT_CNT_W'(1);
       if (i_in_beat.sof) begin
         frame_class_r  <= in_class;
         frame_target_r <= sof_target;
@@ -226,27 +225,26 @@ module gtm_adm
   // staging sees the bit with every beat of the class.
   logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] ring_r;  // charge sent to the ring, not yet returned
   logic                                   ret_valid_r;
-  logic [CLASS_W-1:0]                     ret_class_r;
-  logic [BYTE_CNT_W-1:0]                  ret_charge_r;
+  logic [    CLASS_W-1:0]                 ret_class_r;
+  logic [ BYTE_CNT_W-1:0]                 ret_charge_r;
   logic                                   ret_drop_r;
   logic                                   chg_valid_r;
   logic                                   chg_spill_r;
-  logic [CLASS_W-1:0]                     chg_class_r;
-  logic [CHARGE_W-1:0]                    chg_r;
+  logic [    CLASS_W-1:0]                 chg_class_r;
+  logic [   CHARGE_W-1:0]                 chg_r;
   logic [NUM_CLASSES-1:0]                 ring_under;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ring_zero[c]   = (ring_r[c] == '0);
+      ring_zero[c] = (ring_r[c] == '0);
       spill_open[c]  = frame_open_r && (frame_target_r == TGT_SPILL)
                     && (frame_class_r == CLASS_W'(c));
-      spill_pend[c]  = s1_spill_r && (s1_beat_r.cls == CLASS_W'(c));
-      spill_sof[c]   = in_sof && (sof_target == TGT_SPILL) && (in_class == CLASS_W'(c));
-      spill_set[c]   = spill_sof[c] && !spill_r[c];
+      spill_pend[c] = s1_spill_r && (s1_beat_r.cls == CLASS_W'(c));
+      spill_sof[c] = in_sof && (sof_target == TGT_SPILL) && (in_class == CLASS_W'(c));
+      spill_set[c] = spill_sof[c] && !spill_r[c];
       spill_clear[c] = spill_r[c] && ring_zero[c] && !spill_open[c] && !spill_pend[c]
                     && !spill_sof[c];
-      hand[c]        = DEEP && in_sof && hand_ok && (sof_target == TGT_POOL)
-                    && (in_class == CLASS_W'(c));
+      hand[c] = DEEP && in_sof && hand_ok && (sof_target == TGT_POOL) && (in_class == CLASS_W'(c));
     end
     spill_nxt = DEEP ? (spill_set | (spill_r & ~spill_clear & ~hand)) : '0;
     epoch_nxt = epoch_r ^ hand;
@@ -313,7 +311,7 @@ module gtm_adm
   end
 
   // OUTPUT PIPELINE
-  logic                        fwd;
+  logic fwd;
 
   assign fwd = (target == TGT_POOL) || (target == TGT_SPILL);
 
@@ -354,12 +352,12 @@ module gtm_adm
   assign o_spill_epoch = epoch_r;
 
   // FRAME EVENTS AND CHARGE
-  logic                        evt_accept_r;
-  logic                        evt_lossy_r;
-  logic                        evt_overrun_r;
-  logic [CLASS_W-1:0]          evt_class_r;
-  logic [LEN_W-1:0]            evt_bytes_r;
-  logic                        charge_ok;
+  logic               evt_accept_r;
+  logic               evt_lossy_r;
+  logic               evt_overrun_r;
+  logic [CLASS_W-1:0] evt_class_r;
+  logic [  LEN_W-1:0] evt_bytes_r;
+  logic               charge_ok;
 
   assign charge_ok = in_eof && fwd && !i_in_beat.err;
 
@@ -414,9 +412,9 @@ module gtm_adm
   end
 
   // Scheduler credit in the unit's own charge
-  logic                        deq_valid_r;
-  logic [CLASS_W-1:0]          deq_class_r;
-  logic [CHARGE_W-1:0]         deq_charge_r;
+  logic                deq_valid_r;
+  logic [ CLASS_W-1:0] deq_class_r;
+  logic [CHARGE_W-1:0] deq_charge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -435,57 +433,56 @@ module gtm_adm
       if (DEEP) begin
         deq_charge_r <= CHARGE_W'(record_bytes(i_deq.bytes));
       end else begin
-        deq_charge_r <= CHARGE_W'((CHARGE_W'(i_deq.bytes) + CHARGE_W'(BEAT_BYTES - 1))
-                                  >> NBYTES_W);
+        deq_charge_r <= CHARGE_W'((CHARGE_W'(i_deq.bytes) + CHARGE_W'(BEAT_BYTES - 1)) >> NBYTES_W);
       end
     end
   end
 
   // COUNTS, LIMITS AND THRESHOLDS
-  logic [BYTE_CNT_W-1:0]                  shared;
-  logic [BYTE_CNT_W-1:0]                  shared_xon;
+  logic [BYTE_CNT_W-1:0] shared;
+  logic [BYTE_CNT_W-1:0] shared_xon;
 
   gtm_adm_count #(
-    .CHARGE_W (CHARGE_W)
+      .CHARGE_W(CHARGE_W)
   ) u_count (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_charge_valid (chg_valid_r),
-    .i_charge_class (chg_class_r),
-    .i_charge       (chg_r),
-    .i_deq_valid    (deq_valid_r),
-    .i_deq_class    (deq_class_r),
-    .i_deq_charge   (deq_charge_r),
-    .i_drop_valid   (ret_valid_r && ret_drop_r),
-    .i_drop_class   (ret_class_r),
-    .i_drop_charge  (ret_charge_r),
-    .o_use          (o_use),
-    .o_total        (o_total)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_charge_valid(chg_valid_r),
+      .i_charge_class(chg_class_r),
+      .i_charge      (chg_r),
+      .i_deq_valid   (deq_valid_r),
+      .i_deq_class   (deq_class_r),
+      .i_deq_charge  (deq_charge_r),
+      .i_drop_valid  (ret_valid_r && ret_drop_r),
+      .i_drop_class  (ret_class_r),
+      .i_drop_charge (ret_charge_r),
+      .o_use         (o_use),
+      .o_total       (o_total)
   );
 
   gtm_adm_hdrm #(
-    .DEEP (DEEP)
+      .DEEP(DEEP)
   ) u_hdrm (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_cfg        (i_cfg),
-    .o_headroom   (o_headroom),
-    .o_shared     (shared),
-    .o_shared_xon (shared_xon)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .o_headroom  (o_headroom),
+      .o_shared    (shared),
+      .o_shared_xon(shared_xon)
   );
 
   gtm_adm_eval u_eval (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_lossless   (i_cfg.lossless),
-    .i_alpha      (i_cfg.alpha),
-    .i_xon_delta  (i_cfg.xon_delta),
-    .i_shared     (shared),
-    .i_shared_xon (shared_xon),
-    .i_use        (o_use),
-    .i_total      (o_total),
-    .o_xoff       (o_xoff),
-    .o_over       (over)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lossless  (i_cfg.lossless),
+      .i_alpha     (i_cfg.alpha),
+      .i_xon_delta (i_cfg.xon_delta),
+      .i_shared    (shared),
+      .i_shared_xon(shared_xon),
+      .i_use       (o_use),
+      .i_total     (o_total),
+      .o_xoff      (o_xoff),
+      .o_over      (over)
   );
 
   // ASSERTIONS
@@ -502,28 +499,40 @@ module gtm_adm
     spill_sof_dd <= spill_sof_d;
   end
 
-  a_one_target: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_pool_valid && o_spill_valid))
+  a_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pool_valid && o_spill_valid))
   else $error("gtm_adm: beat sent to the pool and the staging");
-  a_no_sof_in_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_sof |-> !frame_open_r)
+  a_no_sof_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sof |-> !frame_open_r)
   else $error("gtm_adm: SOF inside an open frame");
-  a_fixed_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $past(i_rst_n, 2)
-    |-> (o_pool_valid && o_pool_beat.sof) == pool_sof_dd
-     && (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
+  a_fixed_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) |-> (o_pool_valid && o_pool_beat.sof) == pool_sof_dd &&
+      (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
   else $error("gtm_adm: frame start not forwarded at the fixed latency");
-  a_lossy_admit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_lossy_admit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_sof && !i_cfg.lossless[in_class] && fwd |-> !over[in_class])
   else $error("gtm_adm: lossy frame admitted above its threshold");
-  a_pool_beat_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pool_valid |-> !$isunknown(o_pool_beat.cls) && !$isunknown(o_pool_beat.eof))
+  a_pool_beat_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pool_valid |-> !$isunknown(
+      o_pool_beat.cls
+  ) && !$isunknown(
+      o_pool_beat.eof
+  ))
   else $error("gtm_adm: unknown pool beat control");
-  a_beat_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pool_valid || o_spill_valid |-> !$isunknown(s2_beat_r.epoch))
+  a_beat_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pool_valid || o_spill_valid |-> !$isunknown(
+      s2_beat_r.epoch
+  ))
   else $error("gtm_adm: unknown beat epoch");
   if (!DEEP) begin : g_shallow_assert
-    a_shallow_no_spill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_shallow_no_spill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_spill_valid && (o_spill_mode == '0) && (o_spill_epoch == '0)
       && !(o_pool_valid && o_pool_beat.epoch))
     else $error("gtm_adm: spill path used in the shallow unit");
@@ -531,41 +540,55 @@ module gtm_adm
 
   // Use above S + H needs a sender that ignores XOFF, so it is covered here and
   // checked against the sender model at the top level
-  c_headroom_overrun: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_headroom_overrun :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     33'(o_total) > 33'(shared) + 33'(o_headroom));
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_assert
-    a_spill_rise: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_spill_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !spill_r[c] && spill_nxt[c] |-> spill_sof[c])
     else $error("gtm_adm: spill bit %0d set without a SOF", c);
-    a_spill_fall: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_spill_fall :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       spill_r[c] && !spill_nxt[c]
       |-> hand[c] || (ring_zero[c] && !spill_open[c] && !spill_pend[c]))
     else $error("gtm_adm: spill bit %0d cleared with ring charge or a frame open", c);
-    a_epoch_by_hand: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_epoch_by_hand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       epoch_nxt[c] != epoch_r[c] |-> hand[c] && spill_r[c] && caught_r[c]
                                    && (pool_epoch_r[c] == epoch_r[c]))
     else $error("gtm_adm: epoch of class %0d toggled without a hand-over", c);
-    a_hand_to_pool: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_hand_to_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hand[c] |-> target == TGT_POOL && !spill_nxt[c])
     else $error("gtm_adm: hand-over of class %0d did not send its frame to the pool", c);
 
-    c_hand_over: cover property (@(posedge i_clk) disable iff (!i_rst_n) hand[c]);
-    a_spill_no_pool: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_hand_over :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) hand[c]);
+    a_spill_no_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_sof && (in_class == CLASS_W'(c)) && spill_r[c] |-> target != TGT_POOL || hand[c])
     else $error("gtm_adm: frame of spilling class %0d sent to the pool", c);
-    a_mode_before_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_mode_before_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spill_valid && o_spill_beat.sof && (o_spill_beat.cls == CLASS_W'(c))
-      |-> $past(o_spill_mode[c]))
+      |-> $past(
+        o_spill_mode[c]
+    ))
     else $error("gtm_adm: spill bit %0d not shown before its first beat", c);
-    a_mode_with_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c] || $past(o_spill_mode[c]))
+    a_mode_with_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c] || $past(
+        o_spill_mode[c]
+    ))
     else $error("gtm_adm: spill bit %0d low with a beat at the staging", c);
-    a_ring_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ring_under[c])
+    a_ring_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !ring_under[c])
     else $error("gtm_adm: ring charge of class %0d returned twice", c);
 
-    c_exit_blocked_by_sof: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_exit_blocked_by_sof :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
       spill_r[c] && ring_zero[c] && !spill_open[c] && !spill_pend[c] && spill_sof[c]);
   end
 `endif

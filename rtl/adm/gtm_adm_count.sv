@@ -2,37 +2,37 @@
 module gtm_adm_count
   import gtm_pkg::*;
 #(
-  parameter int CHARGE_W = LEN_W + 1
+    parameter int CHARGE_W = LEN_W + 1
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // CHARGE AND CREDITS, ONE OF EACH A CYCLE
-  input  logic                                   i_charge_valid,
-  input  logic [CLASS_W-1:0]                     i_charge_class,
-  input  logic [CHARGE_W-1:0]                    i_charge,
-  input  logic                                   i_deq_valid,
-  input  logic [CLASS_W-1:0]                     i_deq_class,
-  input  logic [CHARGE_W-1:0]                    i_deq_charge,
-  input  logic                                   i_drop_valid,
-  input  logic [CLASS_W-1:0]                     i_drop_class,
-  input  logic [BYTE_CNT_W-1:0]                  i_drop_charge,
+    // CHARGE AND CREDITS, ONE OF EACH A CYCLE
+    input logic                  i_charge_valid,
+    input logic [   CLASS_W-1:0] i_charge_class,
+    input logic [  CHARGE_W-1:0] i_charge,
+    input logic                  i_deq_valid,
+    input logic [   CLASS_W-1:0] i_deq_class,
+    input logic [  CHARGE_W-1:0] i_deq_charge,
+    input logic                  i_drop_valid,
+    input logic [   CLASS_W-1:0] i_drop_class,
+    input logic [BYTE_CNT_W-1:0] i_drop_charge,
 
-  output logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] o_use,
-  output logic [BYTE_CNT_W-1:0]                  o_total
+    output logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] o_use,
+    output logic [ BYTE_CNT_W-1:0]                 o_total
 );
 
   // Deltas carry a sign bit and one guard bit above the count width
   localparam int DELTA_W = BYTE_CNT_W + 2;
 
-  logic [NUM_CLASSES-1:0][DELTA_W-1:0]    delta_nxt;
-  logic [NUM_CLASSES-1:0][DELTA_W-1:0]    delta_r;
-  logic [DELTA_W-1:0]                     total_delta_nxt;
-  logic [DELTA_W-1:0]                     total_delta_r;
-  logic [NUM_CLASSES-1:0][DELTA_W-1:0]    use_sum;
-  logic [DELTA_W-1:0]                     total_sum;
+  logic [NUM_CLASSES-1:0][   DELTA_W-1:0] delta_nxt;
+  logic [NUM_CLASSES-1:0][   DELTA_W-1:0] delta_r;
+  logic [    DELTA_W-1:0]                 total_delta_nxt;
+  logic [    DELTA_W-1:0]                 total_delta_r;
+  logic [NUM_CLASSES-1:0][   DELTA_W-1:0] use_sum;
+  logic [    DELTA_W-1:0]                 total_sum;
   logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] use_r;
-  logic [BYTE_CNT_W-1:0]                  total_r;
+  logic [ BYTE_CNT_W-1:0]                 total_r;
   logic [NUM_CLASSES-1:0]                 use_under;
   logic                                   total_under;
 
@@ -113,14 +113,14 @@ module gtm_adm_count
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_use_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    use_under == '0)
+  a_use_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) use_under == '0)
   else $error("gtm_adm_count: class use credited below zero");
-  a_total_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !total_under)
+  a_total_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !total_under)
   else $error("gtm_adm_count: total use credited below zero");
-  a_total_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !total_under |-> !total_sum[BYTE_CNT_W])
+  a_total_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !total_under |-> !total_sum[BYTE_CNT_W])
   else $error("gtm_adm_count: total use above the counter range");
 
   // The total equals the sum of the classes until a count has been clamped
@@ -142,7 +142,8 @@ module gtm_adm_count
     end
   end
 
-  a_total_is_sum: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_total_is_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !clamped_r |-> use_sum_all == (BYTE_CNT_W + 4)'(total_r))
   else $error("gtm_adm_count: total differs from the sum of the classes");
 `endif

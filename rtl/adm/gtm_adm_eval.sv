@@ -2,17 +2,17 @@
 module gtm_adm_eval
   import gtm_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic [NUM_CLASSES-1:0]                 i_lossless,
-  input  logic [NUM_CLASSES-1:0][ALPHA_W-1:0]    i_alpha,
-  input  logic [BYTE_CNT_W-1:0]                  i_xon_delta,
-  input  logic [BYTE_CNT_W-1:0]                  i_shared,      // S
-  input  logic [BYTE_CNT_W-1:0]                  i_shared_xon,  // S - XON_DELTA
-  input  logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] i_use,
-  input  logic [BYTE_CNT_W-1:0]                  i_total,
-  output logic [NUM_CLASSES-1:0]                 o_xoff,
-  output logic [NUM_CLASSES-1:0]                 o_over          // U[c] >= T[c]
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic [NUM_CLASSES-1:0]                 i_lossless,
+    input  logic [NUM_CLASSES-1:0][   ALPHA_W-1:0] i_alpha,
+    input  logic [ BYTE_CNT_W-1:0]                 i_xon_delta,
+    input  logic [ BYTE_CNT_W-1:0]                 i_shared,      // S
+    input  logic [ BYTE_CNT_W-1:0]                 i_shared_xon,  // S - XON_DELTA
+    input  logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] i_use,
+    input  logic [ BYTE_CNT_W-1:0]                 i_total,
+    output logic [NUM_CLASSES-1:0]                 o_xoff,
+    output logic [NUM_CLASSES-1:0]                 o_over         // U[c] >= T[c]
 );
 
   // Alpha is at most 8, so a threshold needs three bits above the count
@@ -23,10 +23,10 @@ module gtm_adm_eval
   localparam int DIFF_W = BYTE_CNT_W + 1;
 
   // STAGE 1: FREE SHARED SPACE
-  logic [DIFF_W-1:0]                      free_diff;
-  logic [BYTE_CNT_W-1:0]                  free_r;
-  logic                                   full_r;      // U >= S
-  logic                                   below_r;     // U < S - XON_DELTA
+  logic [     DIFF_W-1:0]                 free_diff;
+  logic [ BYTE_CNT_W-1:0]                 free_r;
+  logic                                   full_r;  // U >= S
+  logic                                   below_r;  // U < S - XON_DELTA
   logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] use_d1_r;
 
   assign free_diff = DIFF_W'(i_shared) - DIFF_W'(i_total);
@@ -42,10 +42,10 @@ module gtm_adm_eval
   end
 
   // STAGE 2: THRESHOLDS
-  logic [NUM_CLASSES-1:0][THR_W-1:0]      thr;
-  logic [NUM_CLASSES-1:0][THR_W:0]        thr_xon_diff;
-  logic [NUM_CLASSES-1:0][THR_W-1:0]      thr_r;
-  logic [NUM_CLASSES-1:0][THR_W-1:0]      thr_xon_r;
+  logic [NUM_CLASSES-1:0][     THR_W-1:0] thr;
+  logic [NUM_CLASSES-1:0][       THR_W:0] thr_xon_diff;
+  logic [NUM_CLASSES-1:0][     THR_W-1:0] thr_r;
+  logic [NUM_CLASSES-1:0][     THR_W-1:0] thr_xon_r;
   logic                                   full_d_r;
   logic                                   below_d_r;
   logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] use_d2_r;
@@ -112,17 +112,20 @@ module gtm_adm_eval
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_assert
-    a_full_xoff: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_full_xoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       full_d_r && i_lossless[c] |-> xoff_nxt[c])
     else $error("gtm_adm_eval: shared pool full but class %0d stays XON", c);
-    a_over_xoff: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_over_xoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       over[c] && i_lossless[c] |-> xoff_nxt[c])
     else $error("gtm_adm_eval: class %0d at its threshold stays XON", c);
-    a_xon_below: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_xon_below :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       xoff_r[c] && !xoff_nxt[c] && i_lossless[c] |-> under[c] && below_d_r)
     else $error("gtm_adm_eval: class %0d XON above the XON level", c);
-    a_lossy_xon: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_lossless[c] |=> !xoff_r[c])
+    a_lossy_xon :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_lossless[c] |=> !xoff_r[c])
     else $error("gtm_adm_eval: XOFF on lossy class %0d", c);
   end
 `endif

@@ -2,17 +2,17 @@
 module gtm_adm_hdrm
   import gtm_pkg::*;
 #(
-  parameter bit DEEP = 1'b0
+    parameter bit DEEP = 1'b0
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  // Each variant reads only its own headroom fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  gtm_adm_cfg_t          i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [BYTE_CNT_W-1:0] o_headroom,   // H
-  output logic [BYTE_CNT_W-1:0] o_shared,     // S = P - H, floored at zero
-  output logic [BYTE_CNT_W-1:0] o_shared_xon  // S - XON_DELTA, floored at zero
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Each variant reads only its own headroom fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gtm_adm_cfg_t                  i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [BYTE_CNT_W-1:0] o_headroom,   // H
+    output logic         [BYTE_CNT_W-1:0] o_shared,     // S = P - H, floored at zero
+    output logic         [BYTE_CNT_W-1:0] o_shared_xon  // S - XON_DELTA, floored at zero
 );
 
   localparam int SUM_W = BYTE_CNT_W + 1;
@@ -20,8 +20,8 @@ module gtm_adm_hdrm
   logic [BYTE_CNT_W-1:0] headroom_r;
   logic [BYTE_CNT_W-1:0] shared_r;
   logic [BYTE_CNT_W-1:0] shared_xon_r;
-  logic [SUM_W-1:0]      shared_diff;
-  logic [SUM_W-1:0]      shared_xon_diff;
+  logic [     SUM_W-1:0] shared_diff;
+  logic [     SUM_W-1:0] shared_xon_diff;
 
   // HEADROOM
   // The limit registers are data, not control state. They are loaded in every
@@ -29,17 +29,17 @@ module gtm_adm_hdrm
   if (DEEP) begin : g_deep
     localparam int STAGES = 3;
 
-    logic [SPAN_KM_W-1:0]  span_km_r;
+    logic [ SPAN_KM_W-1:0] span_km_r;
     logic [BYTE_CNT_W-1:0] extra_r;
     logic                  changed;
-    logic [STAGES-1:0]     busy_r;
-    logic [SUM_W-1:0]      high_r;     // km x (2^17 - 2^13)
-    logic [SUM_W-1:0]      mid_r;      // km x (2^8 + 2^7)
-    logic [SUM_W-1:0]      low_r;      // km x 2^2 plus two maximum frames
-    logic [SUM_W-1:0]      extra_d_r;
-    logic [SUM_W-1:0]      product_r;  // km x 122,500
-    logic [SUM_W-1:0]      fixed_r;    // low part plus HDRM_EXTRA
-    logic [SUM_W:0]        total;
+    logic [    STAGES-1:0] busy_r;
+    logic [     SUM_W-1:0] high_r;  // km x (2^17 - 2^13)
+    logic [     SUM_W-1:0] mid_r;  // km x (2^8 + 2^7)
+    logic [     SUM_W-1:0] low_r;  // km x 2^2 plus two maximum frames
+    logic [     SUM_W-1:0] extra_d_r;
+    logic [     SUM_W-1:0] product_r;  // km x 122,500
+    logic [     SUM_W-1:0] fixed_r;  // low part plus HDRM_EXTRA
+    logic [       SUM_W:0] total;
 
     // 122,500 = 2^17 - 2^13 - 2^8 - 2^7 + 2^2, two adders a stage
     localparam int KM_TERMS = (1 << 17) - (1 << 13) - (1 << 8) - (1 << 7) + (1 << 2);
@@ -106,8 +106,8 @@ module gtm_adm_hdrm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_shared_le_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    shared_r <= $past(i_cfg.pool_limit))
+  a_shared_le_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_r <= $past(i_cfg.pool_limit))
   else $error("gtm_adm_hdrm: shared pool above the pool limit");
 `endif
 

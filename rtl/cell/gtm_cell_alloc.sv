@@ -1,26 +1,26 @@
 // Free-cell bitmap of one pool bank, searched in two levels into a short queue of ready cells.
 module gtm_cell_alloc #(
-  parameter int BANK_CELLS = 2048,
-  parameter int RESERVED = 8,  // bank addresses below this are held at reset
-  parameter int READY_DEPTH = 4,
-  localparam int ADDR_W = $clog2(BANK_CELLS),
-  localparam int CNT_W = $clog2(BANK_CELLS + 1)
+    parameter int BANK_CELLS = 2048,
+    parameter int RESERVED = 8,  // bank addresses below this are held at reset
+    parameter int READY_DEPTH = 4,
+    localparam int ADDR_W = $clog2(BANK_CELLS),
+    localparam int CNT_W = $clog2(BANK_CELLS + 1)
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // READY CELLS
-  output logic              o_ready_valid,
-  output logic [ADDR_W-1:0] o_ready_addr,
-  input  logic              i_take,
+    // READY CELLS
+    output logic              o_ready_valid,
+    output logic [ADDR_W-1:0] o_ready_addr,
+    input  logic              i_take,
 
-  // RELEASES
-  input  logic              i_rel_a_valid,
-  input  logic [ADDR_W-1:0] i_rel_a_addr,
-  input  logic              i_rel_b_valid,
-  input  logic [ADDR_W-1:0] i_rel_b_addr,
+    // RELEASES
+    input logic              i_rel_a_valid,
+    input logic [ADDR_W-1:0] i_rel_a_addr,
+    input logic              i_rel_b_valid,
+    input logic [ADDR_W-1:0] i_rel_b_addr,
 
-  output logic [CNT_W-1:0]  o_free_cells  // bitmap plus ready queue
+    output logic [CNT_W-1:0] o_free_cells  // bitmap plus ready queue
 );
 
   localparam int GROUP_W = (BANK_CELLS >= 1024) ? 64 : ((BANK_CELLS >= 64) ? 8 : 4);
@@ -56,28 +56,28 @@ module gtm_cell_alloc #(
 
   logic [NUM_GROUPS-1:0][GROUP_W-1:0] bitmap_r;
   logic [NUM_GROUPS-1:0][GROUP_W-1:0] bitmap_nxt;
-  logic [NUM_GROUPS-1:0]              summary_r;  // one cycle behind bitmap_r
-  logic [NUM_GROUPS-1:0]              summary_nxt;
+  logic [NUM_GROUPS-1:0] summary_r;  // one cycle behind bitmap_r
+  logic [NUM_GROUPS-1:0] summary_nxt;
 
-  logic                   s1_valid_r;  // a group was chosen for the word search
+  logic s1_valid_r;  // a group was chosen for the word search
   logic [GROUP_IDX_W-1:0] s1_group_r;
-  logic                   s2_valid_r;  // group searched in the previous cycle
+  logic s2_valid_r;  // group searched in the previous cycle
   logic [GROUP_IDX_W-1:0] s2_group_r;
-  logic                   launch;
-  logic [NUM_GROUPS-1:0]  recent;
-  logic [NUM_GROUPS-1:0]  safe_groups;
+  logic launch;
+  logic [NUM_GROUPS-1:0] recent;
+  logic [NUM_GROUPS-1:0] safe_groups;
   logic [GROUP_IDX_W-1:0] launch_group;
-  logic [GROUP_W-1:0]     word;
-  logic                   hit;
-  logic [ADDR_W-1:0]      hit_addr;
+  logic [GROUP_W-1:0] word;
+  logic hit;
+  logic [ADDR_W-1:0] hit_addr;
 
-  logic [ADDR_W-1:0]      rq_mem_r[READY_DEPTH];
-  logic [RQ_PTR_W-1:0]    rq_rd_ptr_r;
-  logic [RQ_PTR_W-1:0]    rq_wr_ptr_r;
-  logic [RQ_CNT_W-1:0]    rq_count_r;
-  logic [RQ_CNT_W-1:0]    rq_count_nxt;
-  logic [CNT_W-1:0]       free_r;
-  logic [CNT_W-1:0]       free_nxt;
+  logic [ADDR_W-1:0] rq_mem_r[READY_DEPTH];
+  logic [RQ_PTR_W-1:0] rq_rd_ptr_r;
+  logic [RQ_PTR_W-1:0] rq_wr_ptr_r;
+  logic [RQ_CNT_W-1:0] rq_count_r;
+  logic [RQ_CNT_W-1:0] rq_count_nxt;
+  logic [CNT_W-1:0] free_r;
+  logic [CNT_W-1:0] free_nxt;
 
   // GROUP CHOICE
   // The summary lags the bitmap by a cycle, so the groups searched in this
@@ -192,22 +192,30 @@ module gtm_cell_alloc #(
     else $fatal(1, "gtm_cell_alloc: unsupported size");
   end
 
-  a_take_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_ready_valid);
-  a_no_queue_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_ready_valid);
+  a_no_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hit |-> (rq_count_r != RQ_CNT_W'(READY_DEPTH)) || i_take);
-  a_rel_a_not_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rel_a_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rel_a_valid |-> !bitmap_r[i_rel_a_addr[ADDR_W-1:BIT_IDX_W]][i_rel_a_addr[BIT_IDX_W-1:0]]
                       && !rel_a_in_queue);
-  a_rel_b_not_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rel_b_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rel_b_valid |-> !bitmap_r[i_rel_b_addr[ADDR_W-1:BIT_IDX_W]][i_rel_b_addr[BIT_IDX_W-1:0]]
                       && !rel_b_in_queue);
-  a_rel_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rel_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rel_a_valid && i_rel_b_valid |-> i_rel_a_addr != i_rel_b_addr);
-  a_free_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(free_r) == $countones(bitmap_r) + int'(rq_count_r));
-  a_full_rate: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && $past(safe_groups != '0) |-> hit);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_r) == $countones(
+      bitmap_r
+  ) + int'(rq_count_r));
+  a_full_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && $past(
+      safe_groups != '0
+  ) |-> hit);
 `else
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin

@@ -2,97 +2,97 @@
 module gtm_cell_reader
   import gtm_pkg::*;
 #(
-  parameter int IDX_W = 12,
-  localparam int ADDR_W = IDX_W - 1,
-  localparam int NUM_CELLS = 1 << IDX_W
+    parameter int IDX_W = 12,
+    localparam int ADDR_W = IDX_W - 1,
+    localparam int NUM_CELLS = 1 << IDX_W
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // FRAME TABLE WRITE, ONE PER COMPLETE FRAME
-  input  logic                              i_frame_we,
-  input  logic [IDX_W-1:0]                  i_frame_first,
-  input  logic [LEN_W-1:0]                  i_frame_bytes,
-  input  logic [IDX_W-1:0]                  i_frame_succ,   // first cell of the class's next frame
+    // FRAME TABLE WRITE, ONE PER COMPLETE FRAME
+    input logic             i_frame_we,
+    input logic [IDX_W-1:0] i_frame_first,
+    input logic [LEN_W-1:0] i_frame_bytes,
+    input logic [IDX_W-1:0] i_frame_succ,   // first cell of the class's next frame
 
-  // APPEND
-  input  logic                              i_append,
-  input  logic [CLASS_W-1:0]                i_append_class,
-  input  logic [CELL_CNT_W-1:0]             i_append_count,  // frames, more than one at a join
-  input  logic [LEN_W-1:0]                  i_append_bytes,
-  input  logic [IDX_W-1:0]                  i_append_succ,
-  input  logic [LEN_W-1:0]                  i_append_bytes2,  // second frame of a join
-  input  logic [IDX_W-1:0]                  i_append_succ2,
+    // APPEND
+    input logic                  i_append,
+    input logic [   CLASS_W-1:0] i_append_class,
+    input logic [CELL_CNT_W-1:0] i_append_count,   // frames, more than one at a join
+    input logic [     LEN_W-1:0] i_append_bytes,
+    input logic [     IDX_W-1:0] i_append_succ,
+    input logic [     LEN_W-1:0] i_append_bytes2,  // second frame of a join
+    input logic [     IDX_W-1:0] i_append_succ2,
 
-  // HEAD FRAMES
-  output logic [NUM_CLASSES-1:0]            o_class_ready,
-  output logic [NUM_CLASSES-1:0][LEN_W-1:0] o_head_bytes,
+    // HEAD FRAMES
+    output logic [NUM_CLASSES-1:0]            o_class_ready,
+    output logic [NUM_CLASSES-1:0][LEN_W-1:0] o_head_bytes,
 
-  // FRAME COMMANDS
-  input  logic                              i_deq_valid,
-  input  logic [CLASS_W-1:0]                i_deq_class,
-  output logic                              o_deq_ready,
+    // FRAME COMMANDS
+    input  logic               i_deq_valid,
+    input  logic [CLASS_W-1:0] i_deq_class,
+    output logic               o_deq_ready,
 
-  // BANK READ PORTS
-  input  logic                              i_rd_en,
-  input  logic [1:0]                        i_bank_block,
-  output logic [1:0]                        o_bank_read,
-  output logic [ADDR_W-1:0]                 o_bank_addr,
-  input  logic [1:0][DATA_W-1:0]            i_bank_data,
-  input  logic [1:0][IDX_W-1:0]             i_bank_next,
-  input  logic [1:0][NBYTES_W-1:0]          i_bank_nbytes,
-  input  logic [1:0]                        i_bank_eof,
-  input  logic [1:0]                        i_bank_err,
-  input  logic [1:0]                        i_bank_hop,
+    // BANK READ PORTS
+    input  logic                            i_rd_en,
+    input  logic [       1:0]               i_bank_block,
+    output logic [       1:0]               o_bank_read,
+    output logic [ADDR_W-1:0]               o_bank_addr,
+    input  logic [       1:0][  DATA_W-1:0] i_bank_data,
+    input  logic [       1:0][   IDX_W-1:0] i_bank_next,
+    input  logic [       1:0][NBYTES_W-1:0] i_bank_nbytes,
+    input  logic [       1:0]               i_bank_eof,
+    input  logic [       1:0]               i_bank_err,
+    input  logic [       1:0]               i_bank_hop,
 
-  // ISSUED CELL
-  output logic                              o_issue,
-  output logic [IDX_W-1:0]                  o_issue_cell,
-  output logic [CLASS_W-1:0]                o_issue_class,
+    // ISSUED CELL
+    output logic               o_issue,
+    output logic [  IDX_W-1:0] o_issue_cell,
+    output logic [CLASS_W-1:0] o_issue_class,
 
-  // RELEASE
-  output logic                              o_rel_valid,
-  output logic [IDX_W-1:0]                  o_rel_cell,
+    // RELEASE
+    output logic             o_rel_valid,
+    output logic [IDX_W-1:0] o_rel_cell,
 
-  // BEATS
-  output logic                              o_rd_valid,
-  output gtm_beat_t                         o_rd_beat
+    // BEATS
+    output logic      o_rd_valid,
+    output gtm_beat_t o_rd_beat
 );
 
   logic [NUM_CLASSES-1:0][IDX_W-1:0] head_r;  // first cell of the oldest unread frame
   logic [NUM_CLASSES-1:0][IDX_W-1:0] head_nxt;
 
-  logic                 cmd_valid;
-  logic [CLASS_W-1:0]   cmd_class;
-  logic                 cmd_pop;
-  logic [1:0]           cmd_count;
-  logic                 cmd_room;
+  logic cmd_valid;
+  logic [CLASS_W-1:0] cmd_class;
+  logic cmd_pop;
+  logic [1:0] cmd_count;
+  logic cmd_room;
 
-  logic                 rd1_valid_r;  // read issued in the previous cycle
-  logic                 rd1_bank_r;
-  logic                 rd1_sof_r;
-  logic [CLASS_W-1:0]   rd1_class_r;
-  logic                 hold_valid_r;  // next cell of the current frame, not yet read
-  logic [IDX_W-1:0]     hold_cell_r;
-  logic [CLASS_W-1:0]   cur_class_r;
+  logic rd1_valid_r;  // read issued in the previous cycle
+  logic rd1_bank_r;
+  logic rd1_sof_r;
+  logic [CLASS_W-1:0] rd1_class_r;
+  logic hold_valid_r;  // next cell of the current frame, not yet read
+  logic [IDX_W-1:0] hold_cell_r;
+  logic [CLASS_W-1:0] cur_class_r;
 
-  logic [IDX_W-1:0]     link_next;
-  logic                 link_eof;
-  logic                 mid_frame;
-  logic [IDX_W-1:0]     cont_cell;
-  logic                 same_class;
-  logic [IDX_W-1:0]     start_cell;
-  logic [IDX_W-1:0]     read_cell;
-  logic [CLASS_W-1:0]   cell_class;
-  logic                 issue;
+  logic [IDX_W-1:0] link_next;
+  logic link_eof;
+  logic mid_frame;
+  logic [IDX_W-1:0] cont_cell;
+  logic same_class;
+  logic [IDX_W-1:0] start_cell;
+  logic [IDX_W-1:0] read_cell;
+  logic [CLASS_W-1:0] cell_class;
+  logic issue;
 
-  logic                 hop_cell;
-  logic                 hop_sof_r;  // a hop cell was read in place of the frame's first cell
-  logic                 rd2_hop_r;
-  logic                 rel_valid_r;
-  logic [IDX_W-1:0]     rel_cell_r;
-  logic                 rd_valid_r;
-  gtm_beat_t            rd_beat_r;
+  logic hop_cell;
+  logic hop_sof_r;  // a hop cell was read in place of the frame's first cell
+  logic rd2_hop_r;
+  logic rel_valid_r;
+  logic [IDX_W-1:0] rel_cell_r;
+  logic rd_valid_r;
+  gtm_beat_t rd_beat_r;
 
   // FRAME LIST
   // Every class keeps its oldest two frames (head and next) in flops. Older
@@ -104,49 +104,49 @@ module gtm_cell_reader
 
   localparam int ENTRY_W = $bits(frame_entry_t);
 
-  logic                                   deq_take;
-  logic [NUM_CLASSES-1:0]                 head_valid_r;
-  logic [NUM_CLASSES-1:0]                 head_valid_nxt;
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes_r;
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]      head_bytes_nxt;
-  logic [NUM_CLASSES-1:0]                 next_valid_r;
-  logic [NUM_CLASSES-1:0]                 next_valid_nxt;
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]      next_bytes_r;
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]      next_bytes_nxt;
-  logic [NUM_CLASSES-1:0][IDX_W:0]        stored_r;  // frames held only in the table
-  logic [NUM_CLASSES-1:0][IDX_W:0]        stored_nxt;
-  logic [NUM_CLASSES-1:0][IDX_W-1:0]      link_r;  // first cell of the oldest frame not in flops
-  logic [NUM_CLASSES-1:0][IDX_W-1:0]      link_nxt;
-  logic [NUM_CLASSES-1:0]                 returned;
-  logic [NUM_CLASSES-1:0]                 direct;
-  logic [NUM_CLASSES-1:0]                 direct2;
-  logic                                   fetch;
-  logic [IDX_W-1:0]                       fetch_addr;
-  logic                                   fetch_valid_r;  // table read issued last cycle
-  logic [CLASS_W-1:0]                     fetch_class_r;
-  frame_entry_t                           fetch_entry;
-  logic [ENTRY_W-1:0]                     fetch_bits;
-  frame_entry_t                           table_entry;
+  logic                                      deq_take;
+  logic         [NUM_CLASSES-1:0]            head_valid_r;
+  logic         [NUM_CLASSES-1:0]            head_valid_nxt;
+  logic         [NUM_CLASSES-1:0][LEN_W-1:0] head_bytes_r;
+  logic         [NUM_CLASSES-1:0][LEN_W-1:0] head_bytes_nxt;
+  logic         [NUM_CLASSES-1:0]            next_valid_r;
+  logic         [NUM_CLASSES-1:0]            next_valid_nxt;
+  logic         [NUM_CLASSES-1:0][LEN_W-1:0] next_bytes_r;
+  logic         [NUM_CLASSES-1:0][LEN_W-1:0] next_bytes_nxt;
+  logic         [NUM_CLASSES-1:0][  IDX_W:0] stored_r;  // frames held only in the table
+  logic         [NUM_CLASSES-1:0][  IDX_W:0] stored_nxt;
+  logic         [NUM_CLASSES-1:0][IDX_W-1:0] link_r;  // first cell of the oldest frame not in flops
+  logic         [NUM_CLASSES-1:0][IDX_W-1:0] link_nxt;
+  logic         [NUM_CLASSES-1:0]            returned;
+  logic         [NUM_CLASSES-1:0]            direct;
+  logic         [NUM_CLASSES-1:0]            direct2;
+  logic                                      fetch;
+  logic         [      IDX_W-1:0]            fetch_addr;
+  logic                                      fetch_valid_r;  // table read issued last cycle
+  logic         [    CLASS_W-1:0]            fetch_class_r;
+  frame_entry_t                              fetch_entry;
+  logic         [    ENTRY_W-1:0]            fetch_bits;
+  frame_entry_t                              table_entry;
 
   // COMMAND QUEUE
   // Two entries let the next frame start in the cycle after the last cell
   // of the current one, even for one-cell frames.
   gtm_fifo #(
-    .WIDTH (CLASS_W),
-    .DEPTH (2)
+      .WIDTH(CLASS_W),
+      .DEPTH(2)
   ) u_cmd (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (i_deq_valid),
-    .o_push_ready (cmd_room),
-    .i_push_data  (i_deq_class),
-    .o_pop_valid  (cmd_valid),
-    .i_pop_ready  (cmd_pop),
-    .o_pop_data   (cmd_class),
-    .o_count      (cmd_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_deq_valid),
+      .o_push_ready(cmd_room),
+      .i_push_data (i_deq_class),
+      .o_pop_valid (cmd_valid),
+      .i_pop_ready (cmd_pop),
+      .o_pop_data  (cmd_class),
+      .o_count     (cmd_count)
   );
 
-  assign o_deq_ready = i_rst_n && cmd_room;
+  assign o_deq_ready    = i_rst_n && cmd_room;
 
   // NEXT CELL
   // The link word of the cell read last cycle comes straight from the link
@@ -154,16 +154,16 @@ module gtm_cell_reader
   // between the RAM output and the next RAM address. When a frame ends and
   // the next command is for the same class, its head is that same link,
   // one cycle before head_r holds it.
-  assign link_next  = i_bank_next[rd1_bank_r];
-  assign link_eof   = i_bank_eof[rd1_bank_r];
-  assign mid_frame  = rd1_valid_r ? !link_eof : hold_valid_r;
-  assign cont_cell  = rd1_valid_r ? link_next : hold_cell_r;
-  assign same_class = rd1_valid_r && (cmd_class == rd1_class_r);
-  assign start_cell = same_class ? link_next : head_r[cmd_class];
-  assign read_cell  = mid_frame ? cont_cell : start_cell;
-  assign cell_class = mid_frame ? cur_class_r : cmd_class;
-  assign issue      = i_rd_en && (mid_frame || cmd_valid) && !i_bank_block[read_cell[0]];
-  assign cmd_pop    = issue && !mid_frame;
+  assign link_next      = i_bank_next[rd1_bank_r];
+  assign link_eof       = i_bank_eof[rd1_bank_r];
+  assign mid_frame      = rd1_valid_r ? !link_eof : hold_valid_r;
+  assign cont_cell      = rd1_valid_r ? link_next : hold_cell_r;
+  assign same_class     = rd1_valid_r && (cmd_class == rd1_class_r);
+  assign start_cell     = same_class ? link_next : head_r[cmd_class];
+  assign read_cell      = mid_frame ? cont_cell : start_cell;
+  assign cell_class     = mid_frame ? cur_class_r : cmd_class;
+  assign issue          = i_rd_en && (mid_frame || cmd_valid) && !i_bank_block[read_cell[0]];
+  assign cmd_pop        = issue && !mid_frame;
 
   assign o_bank_read[0] = issue && !read_cell[0];
   assign o_bank_read[1] = issue && read_cell[0];
@@ -223,16 +223,16 @@ module gtm_cell_reader
   assign table_entry = '{bytes: i_frame_bytes, succ: i_frame_succ};
 
   gtm_rf_1r1w #(
-    .DEPTH (NUM_CELLS),
-    .WIDTH (ENTRY_W)
+      .DEPTH(NUM_CELLS),
+      .WIDTH(ENTRY_W)
   ) u_frames (
-    .i_clk   (i_clk),
-    .i_we    (i_frame_we),
-    .i_waddr (i_frame_first),
-    .i_wdata (table_entry),
-    .i_re    (fetch),
-    .i_raddr (fetch_addr),
-    .o_rdata (fetch_bits)
+      .i_clk  (i_clk),
+      .i_we   (i_frame_we),
+      .i_waddr(i_frame_first),
+      .i_wdata(table_entry),
+      .i_re   (fetch),
+      .i_raddr(fetch_addr),
+      .o_rdata(fetch_bits)
   );
 
   assign fetch_entry = frame_entry_t'(fetch_bits);
@@ -243,8 +243,8 @@ module gtm_cell_reader
   // table read a cycle is needed. Its result is taken in the next cycle, and
   // when the same class is dequeued again then, the following read uses the
   // link that is just returning.
-  assign deq_take   = i_deq_valid && o_deq_ready;
-  assign fetch      = deq_take && (stored_r[i_deq_class] != '0);
+  assign deq_take = i_deq_valid && o_deq_ready;
+  assign fetch = deq_take && (stored_r[i_deq_class] != '0);
   assign fetch_addr = (fetch_valid_r && (fetch_class_r == i_deq_class)) ? fetch_entry.succ
                                                                         : link_r[i_deq_class];
 
@@ -340,7 +340,7 @@ module gtm_cell_reader
   end
 
   assign o_class_ready = head_valid_r;
-  assign o_head_bytes  = head_bytes_r;
+  assign o_head_bytes = head_bytes_r;
 
   // BEAT OUTPUT
   // A hop cell (pool B join) is read and released like any cell, but its beat
@@ -379,32 +379,42 @@ module gtm_cell_reader
   // ASSERTIONS
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  a_deq_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_deq_valid && !o_deq_ready |=> i_deq_valid && $stable(i_deq_class));
-  a_issue_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_deq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_deq_valid && !o_deq_ready |=> i_deq_valid && $stable(
+      i_deq_class
+  ));
+  a_issue_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> i_rd_en && !i_bank_block[read_cell[0]]);
-  a_beat_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> ##2 (o_rd_valid || rd2_hop_r));
-  a_hop_inside: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_beat_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ##2 (o_rd_valid || rd2_hop_r));
+  a_hop_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd1_valid_r && hop_cell |-> !link_eof && (rd1_sof_r || hop_sof_r))
   else $error("gtm_cell_reader: hop cell not at the start of a frame");
-  a_cmd_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_valid == (cmd_count != '0));
-  a_known_cell: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> !$isunknown(read_cell));
-  a_deq_head_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_take |-> head_valid_r[i_deq_class]);
-  a_known_fetch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch |-> !$isunknown(fetch_addr));
-  a_known_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r[i_deq_class] |-> !$isunknown(head_bytes_r[i_deq_class]));
+  a_cmd_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid == (cmd_count != '0));
+  a_known_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !$isunknown(read_cell));
+  a_deq_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_take |-> head_valid_r[i_deq_class]);
+  a_known_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> !$isunknown(fetch_addr));
+  a_known_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r[i_deq_class] |-> !$isunknown(
+      head_bytes_r[i_deq_class]
+  ));
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_list_checks
-    a_slots_packed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      next_valid_r[c] |-> head_valid_r[c]);
-    a_return_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_slots_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r[c] |-> head_valid_r[c]);
+    a_return_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       returned[c] |-> head_valid_r[c] && !next_valid_r[c]);
-    a_table_behind_slots: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_table_behind_slots :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stored_r[c] != '0) |-> (32'(head_valid_r[c]) + 32'(next_valid_r[c]) + 32'(returned[c]) == 2));
   end
 `endif

@@ -1,23 +1,23 @@
 // Record of the cells taken by the open ingress frame, released one a cycle if it ends in error.
 module gtm_cell_scrap #(
-  parameter int DEPTH = 144,  // cells in the longest frame
-  parameter int IDX_W = 12,
-  localparam int PTR_W = $clog2(DEPTH),
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter int DEPTH = 144,  // cells in the longest frame
+    parameter int IDX_W = 12,
+    localparam int PTR_W = $clog2(DEPTH),
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // CELLS TAKEN BY WRITER 0
-  input  logic             i_take,
-  input  logic [IDX_W-1:0] i_take_cell,
-  input  logic             i_eof,
-  input  logic             i_err,
+    // CELLS TAKEN BY WRITER 0
+    input logic             i_take,
+    input logic [IDX_W-1:0] i_take_cell,
+    input logic             i_eof,
+    input logic             i_err,
 
-  // RELEASES
-  output logic             o_rel_valid,
-  output logic [IDX_W-1:0] o_rel_cell,
-  output logic [CNT_W-1:0] o_held  // cells waiting for release
+    // RELEASES
+    output logic             o_rel_valid,
+    output logic [IDX_W-1:0] o_rel_cell,
+    output logic [CNT_W-1:0] o_held        // cells waiting for release
 );
 
   // The buffer holds the release region (rd_ptr_r to start_ptr_r) followed by
@@ -25,7 +25,7 @@ module gtm_cell_scrap #(
   // region is not empty one cell leaves it every cycle and at most one enters
   // the frame region, so the total never grows past one frame and DEPTH cells
   // are enough.
-  logic [IDX_W-1:0] mem_r[DEPTH];
+  logic [IDX_W-1:0] mem_r       [DEPTH];
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] start_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
@@ -95,9 +95,11 @@ module gtm_cell_scrap #(
   // ASSERTIONS
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(rel_cnt_r) + int'(frame_cnt_r) <= DEPTH);
-  a_frame_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_frame_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take && !i_eof |-> int'(frame_cnt_r) < DEPTH - 1);
 `else
   always_ff @(posedge i_clk) begin

@@ -1,17 +1,17 @@
 // Clock-gate wrapper: glitch-free enable latched while the clock is low.
 module gtm_clk_gate (
-  input  logic i_clk,
-  input  logic i_en,
-  input  logic i_test_en,
-  output logic o_clk
+    input  logic i_clk,
+    input  logic i_en,
+    input  logic i_test_en,
+    output logic o_clk
 );
 
 `ifdef GTM_ASAP7
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK  (i_clk),
-    .ENA  (i_en),
-    .SE   (i_test_en),
-    .GCLK (o_clk)
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
+      .GCLK(o_clk)
   );
 `else
   logic en_latched;

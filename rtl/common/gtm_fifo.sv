@@ -1,23 +1,23 @@
 // Flop FIFO with valid/ready on both sides and a registered count.
 module gtm_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  parameter bit NEVER_FULL = 1'b0,  // the producer has no backpressure
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4,
+    parameter bit NEVER_FULL = 1'b0,  // the producer has no backpressure
+    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push_valid,
-  output logic             o_push_ready,
-  input  logic [WIDTH-1:0] i_push_data,
-  output logic             o_pop_valid,
-  input  logic             i_pop_ready,
-  output logic [WIDTH-1:0] o_pop_data,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push_valid,
+    output logic             o_push_ready,
+    input  logic [WIDTH-1:0] i_push_data,
+    output logic             o_pop_valid,
+    input  logic             i_pop_ready,
+    output logic [WIDTH-1:0] o_pop_data,
+    output logic [CNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] mem_r      [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] wr_ptr_nxt;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -71,16 +71,19 @@ module gtm_fifo #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (NEVER_FULL) begin : g_never_full
-    a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push_valid |-> o_push_ready)
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_push_ready)
     else $error("gtm_fifo: push while full");
   end
-  a_pop_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(o_pop_data));
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
-  a_pop_data_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pop_valid |-> !$isunknown(o_pop_data));
+  a_pop_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
+      o_pop_data
+  ));
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_pop_data_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> !$isunknown(o_pop_data));
 `endif
 
 endmodule

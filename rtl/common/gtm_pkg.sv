@@ -79,9 +79,9 @@ package gtm_pkg;
 
   // Frame-level report (charge, counters)
   typedef struct packed {
-    logic                  valid;
-    logic [CLASS_W-1:0]    cls;
-    logic [LEN_W-1:0]      bytes;  // client bytes
+    logic               valid;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   bytes;  // client bytes
   } gtm_frame_evt_t;
 
   // Charge returned by the spill unit for frames it appended to pool B or
@@ -121,8 +121,8 @@ package gtm_pkg;
     logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] refill_cells;
     logic [CELL_CNT_W-1:0]                  reserve_cells;
     logic [FLUSH_W-1:0]                     flush_cycles;
-    logic [HBM_ADDR_W-1:0]                  hbm_base;   // 64 KiB aligned
-    logic [SEG_CNT_W-1:0]                   seg_count;  // 1 to SEG_MAX
+    logic [HBM_ADDR_W-1:0]                  hbm_base;       // 64 KiB aligned
+    logic [SEG_CNT_W-1:0]                   seg_count;      // 1 to SEG_MAX
   } gtm_spill_cfg_t;
 
   typedef struct packed {
@@ -137,13 +137,13 @@ package gtm_pkg;
 
   // EVENTS FOR COUNTERS AND INTERRUPTS
   typedef struct packed {
-    gtm_frame_evt_t         rx_frame;   // data frame forwarded to admission
-    gtm_frame_evt_t         rx_err;     // forwarded frame that ended with the error flag
+    gtm_frame_evt_t         rx_frame;      // data frame forwarded to admission
+    gtm_frame_evt_t         rx_err;        // forwarded frame that ended with the error flag
     gtm_frame_evt_t         runt;
     gtm_frame_evt_t         giant;
-    gtm_frame_evt_t         mac_ctrl;   // non-PFC or errored MAC control frame
-    logic                   pfc_valid;  // PFC frame accepted
-    logic [NUM_CLASSES-1:0] pfc_class;  // classes it paused or released
+    gtm_frame_evt_t         mac_ctrl;      // non-PFC or errored MAC control frame
+    logic                   pfc_valid;     // PFC frame accepted
+    logic [NUM_CLASSES-1:0] pfc_class;     // classes it paused or released
     logic                   tx_pfc_valid;
     logic [NUM_CLASSES-1:0] tx_pfc_class;  // classes named in a sent PFC frame
   } gtm_pfc_port_evt_t;
@@ -156,24 +156,24 @@ package gtm_pkg;
   } gtm_adm_evt_t;
 
   typedef struct packed {
-    gtm_frame_evt_t refilled;     // frame appended to pool B from HBM
-    gtm_frame_evt_t hbm_err;      // frame delivered with the HBM error flag
-    gtm_frame_evt_t lost;         // frame dropped for a bad HBM block
-    gtm_frame_evt_t seg_drop;     // frame dropped, no free segment
-    logic           wr_err;       // write response error
-    logic           rd_err;       // read response error
+    gtm_frame_evt_t refilled;  // frame appended to pool B from HBM
+    gtm_frame_evt_t hbm_err;   // frame delivered with the HBM error flag
+    gtm_frame_evt_t lost;      // frame dropped for a bad HBM block
+    gtm_frame_evt_t seg_drop;  // frame dropped, no free segment
+    logic           wr_err;    // write response error
+    logic           rd_err;    // read response error
   } gtm_spill_evt_t;
 
   // STATUS
   typedef struct packed {
-    logic [NUM_CLASSES-1:0]                 local_pause;  // local TX classes paused
-    logic [NUM_CLASSES-1:0]                 span_pause;   // span TX classes paused
+    logic [NUM_CLASSES-1:0]                 local_pause;   // local TX classes paused
+    logic [NUM_CLASSES-1:0]                 span_pause;    // span TX classes paused
     logic [NUM_CLASSES-1:0]                 l2s_xoff;
     logic [NUM_CLASSES-1:0]                 s2l_xoff;
     logic [NUM_CLASSES-1:0]                 spill_mode;
     logic                                   spill_clk_en;  // spill unit clock enabled
-    logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] l2s_use;      // cells
-    logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] s2l_use;      // bytes
+    logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] l2s_use;       // cells
+    logic [NUM_CLASSES-1:0][BYTE_CNT_W-1:0] s2l_use;       // bytes
     logic [BYTE_CNT_W-1:0]                  l2s_total;
     logic [BYTE_CNT_W-1:0]                  s2l_total;
     logic [BYTE_CNT_W-1:0]                  s2l_headroom;

@@ -1,16 +1,16 @@
 // Register file with one read and one write port built from ASAP7 macros.
 module gtm_ram_rf_asap7 #(
-  parameter  int DEPTH  = 32,
-  parameter  int WIDTH  = 512,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 32,
+    parameter  int WIDTH  = 512,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [ WIDTH-1:0] o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // MACRO TABLE
@@ -99,42 +99,42 @@ module gtm_ram_rf_asap7 #(
       case (MACRO)
         0: begin : g_m
           fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .ren_in   (ren),
-            .raddr_in (macro_raddr),
-            .rdata_out(rd_out),
-            .wen_in   (wen),
-            .waddr_in (macro_waddr),
-            .wdata_in (wd),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd_out),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end
         1: begin : g_m
           fakeregfile_64x64 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .ren_in   (ren),
-            .raddr_in (macro_raddr),
-            .rdata_out(rd_out),
-            .wen_in   (wen),
-            .waddr_in (macro_waddr),
-            .wdata_in (wd),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd_out),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end
         default:
         begin : g_m
           fakeregfile_32x46 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .ren_in   (ren),
-            .raddr_in (macro_raddr),
-            .rdata_out(rd_out),
-            .wen_in   (wen),
-            .waddr_in (macro_waddr),
-            .wdata_in (wd),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd_out),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end
       endcase

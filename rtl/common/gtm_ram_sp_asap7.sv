@@ -1,15 +1,15 @@
 // Single-port RAM built from ASAP7 SRAM macros, tiled by depth and width.
 module gtm_ram_sp_asap7 #(
-  parameter  int DEPTH  = 2048,
-  parameter  int WIDTH  = 512,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 2048,
+    parameter  int WIDTH  = 512,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  output logic [ WIDTH-1:0] o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // MACRO TABLE
@@ -91,83 +91,83 @@ module gtm_ram_sp_asap7 #(
       case (MACRO)
         0: begin : g_m
           fakeram7_256x256 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         1: begin : g_m
           fakeram7_64x256 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         2: begin : g_m
           fakeram7_2048x39 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         3: begin : g_m
           fakeram_256x128 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         4: begin : g_m
           fakeram_256x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         5: begin : g_m
           fakeram7_256x32 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         6: begin : g_m
           fakeram_512x8 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
         default:
         begin : g_m
           fakeram7_64x28 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
-            .rd_out (rd_out)
+              .clk    (i_clk),
+              .ce_in  (ce),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd_out)
           );
         end
       endcase

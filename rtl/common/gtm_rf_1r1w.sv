@@ -1,16 +1,16 @@
 // Register-file wrapper with one read and one write port, read data a cycle later.
 module gtm_rf_1r1w #(
-  parameter int DEPTH = 32,
-  parameter int WIDTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 32,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
 `ifdef GTM_ASAP7
@@ -19,16 +19,16 @@ module gtm_rf_1r1w #(
 
   if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
     gtm_ram_rf_asap7 #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_macro (
-      .i_clk  (i_clk),
-      .i_we   (i_we),
-      .i_waddr(i_waddr),
-      .i_wdata(i_wdata),
-      .i_re   (i_re),
-      .i_raddr(i_raddr),
-      .o_rdata(o_rdata)
+        .i_clk  (i_clk),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata)
     );
   end else begin : g_flops
     // A read of the address written in the same cycle returns the old word.

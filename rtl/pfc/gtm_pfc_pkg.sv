@@ -9,10 +9,7 @@ package gtm_pfc_pkg;
   // Rescale a running timer for a local rate change. Going slower the value
   // is rounded up, so a pause is never shortened.
   function automatic logic [PAUSE_TIMER_W-1:0] gtm_pfc_rescale(
-    input logic [PAUSE_TIMER_W-1:0] value,
-    input logic                     up,
-    input logic [1:0]               bits
-  );
+      input logic [PAUSE_TIMER_W-1:0] value, input logic up, input logic [1:0] bits);
     logic [PAUSE_TIMER_W+1:0] wide;
     if (up) begin
       wide = {2'b00, value} << bits;

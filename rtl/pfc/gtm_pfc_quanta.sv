@@ -2,29 +2,29 @@
 module gtm_pfc_quanta
   import gtm_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  logic [QUANTA_STEP_W-1:0] i_step,        // 1/1024 quanta a cycle at 100 Gb/s
-  input  gtm_rate_e                i_rate,
-  output logic [1:0]               o_ticks,       // quanta elapsed this cycle
-  output logic                     o_rescale,     // rescale running timers this cycle
-  output logic                     o_rescale_up,  // new rate faster: shift left
-  output logic [1:0]               o_rescale_bits
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic      [QUANTA_STEP_W-1:0] i_step,         // 1/1024 quanta a cycle at 100 Gb/s
+    input  gtm_rate_e                     i_rate,
+    output logic      [              1:0] o_ticks,        // quanta elapsed this cycle
+    output logic                          o_rescale,      // rescale running timers this cycle
+    output logic                          o_rescale_up,   // new rate faster: shift left
+    output logic      [              1:0] o_rescale_bits
 );
 
   localparam int ACC_W = QUANTA_FRAC_W + 2;
 
-  logic [1:0]               shift;
-  logic [1:0]               shift_r;
+  logic [              1:0] shift;
+  logic [              1:0] shift_r;
   logic [QUANTA_STEP_W-1:0] step_scaled;
   logic [QUANTA_FRAC_W-1:0] frac_r;
   logic [QUANTA_FRAC_W-1:0] frac_nxt;
-  logic [ACC_W-1:0]         sum;
-  logic [1:0]               ticks_r;
-  logic [1:0]               ticks_nxt;
+  logic [        ACC_W-1:0] sum;
+  logic [              1:0] ticks_r;
+  logic [              1:0] ticks_nxt;
   logic                     rescale_r;
   logic                     rescale_up_r;
-  logic [1:0]               rescale_bits_r;
+  logic [              1:0] rescale_bits_r;
 
   // RATE SHIFT
   always_comb begin
@@ -74,12 +74,13 @@ module gtm_pfc_quanta
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_tick_on_rescale: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rescale |-> (o_ticks == 2'd0));
-  a_rescale_bits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_tick_on_rescale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rescale |-> (o_ticks == 2'd0));
+  a_rescale_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rescale |-> (o_rescale_bits inside {2'd1, 2'd2}));
-  a_ticks_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ticks != 2'd3);
+  a_ticks_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ticks != 2'd3);
 `endif
 
 endmodule

@@ -2,35 +2,35 @@
 module gtm_pfc_rx
   import gtm_pkg::*;
 (
-  input  logic                                      i_clk,
-  input  logic                                      i_rst_n,
-  input  logic [NUM_CLASSES-1:0][CLASS_W-1:0]       i_pcp_map,
-  input  logic [CLASS_W-1:0]                        i_default_class,
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,
+    input logic [    CLASS_W-1:0]              i_default_class,
 
-  // MAC CLIENT
-  input  logic                                      i_tvalid,
-  output logic                                      o_tready,
-  input  logic [DATA_W-1:0]                         i_tdata,
-  input  logic [KEEP_W-1:0]                         i_tkeep,
-  input  logic                                      i_tlast,
-  input  logic                                      i_tuser,
+    // MAC CLIENT
+    input  logic              i_tvalid,
+    output logic              o_tready,
+    input  logic [DATA_W-1:0] i_tdata,
+    input  logic [KEEP_W-1:0] i_tkeep,
+    input  logic              i_tlast,
+    input  logic              i_tuser,
 
-  // DATA FRAMES TOWARD ADMISSION
-  output logic                                      o_valid,
-  output gtm_beat_t                                 o_beat,
+    // DATA FRAMES TOWARD ADMISSION
+    output logic      o_valid,
+    output gtm_beat_t o_beat,
 
-  // ACCEPTED PFC FRAME
-  output logic                                      o_pfc_valid,
-  output logic [NUM_CLASSES-1:0]                    o_pfc_enable,
-  output logic [NUM_CLASSES-1:0]                    o_pfc_nonzero,
-  output logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0]  o_pfc_time,
+    // ACCEPTED PFC FRAME
+    output logic                                     o_pfc_valid,
+    output logic [NUM_CLASSES-1:0]                   o_pfc_enable,
+    output logic [NUM_CLASSES-1:0]                   o_pfc_nonzero,
+    output logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] o_pfc_time,
 
-  // FRAME EVENTS
-  output gtm_frame_evt_t                            o_rx_frame,
-  output gtm_frame_evt_t                            o_rx_err,
-  output gtm_frame_evt_t                            o_runt,
-  output gtm_frame_evt_t                            o_giant,
-  output gtm_frame_evt_t                            o_mac_ctrl
+    // FRAME EVENTS
+    output gtm_frame_evt_t o_rx_frame,
+    output gtm_frame_evt_t o_rx_err,
+    output gtm_frame_evt_t o_runt,
+    output gtm_frame_evt_t o_giant,
+    output gtm_frame_evt_t o_mac_ctrl
 );
 
   localparam int BEAT_CNT_W = 8;
@@ -46,62 +46,62 @@ module gtm_pfc_rx
   } kind_e;
 
   // INPUT REGISTER
-  logic                                     in_valid_r;
-  logic [DATA_W-1:0]                        in_data_r;
-  logic [KEEP_W-1:0]                        in_keep_r;
-  logic                                     in_last_r;
-  logic                                     in_user_r;
+  logic                                               in_valid_r;
+  logic           [     DATA_W-1:0]                   in_data_r;
+  logic           [     KEEP_W-1:0]                   in_keep_r;
+  logic                                               in_last_r;
+  logic                                               in_user_r;
 
   // FRAME STATE
-  logic                                     in_frame_r;
-  logic                                     in_frame_nxt;
-  kind_e                                    kind_r;
-  kind_e                                    kind_nxt;
-  kind_e                                    kind;
-  logic [CLASS_W-1:0]                       class_r;
-  logic [CLASS_W-1:0]                       class_nxt;
-  logic [CLASS_W-1:0]                       beat_class;
-  logic [BEAT_CNT_W-1:0]                    beat_cnt_r;
-  logic [BEAT_CNT_W-1:0]                    beat_cnt_nxt;
-  logic [NUM_CLASSES-1:0]                   pfc_enable_r;
-  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pfc_time_r;
+  logic                                               in_frame_r;
+  logic                                               in_frame_nxt;
+  kind_e                                              kind_r;
+  kind_e                                              kind_nxt;
+  kind_e                                              kind;
+  logic           [    CLASS_W-1:0]                   class_r;
+  logic           [    CLASS_W-1:0]                   class_nxt;
+  logic           [    CLASS_W-1:0]                   beat_class;
+  logic           [ BEAT_CNT_W-1:0]                   beat_cnt_r;
+  logic           [ BEAT_CNT_W-1:0]                   beat_cnt_nxt;
+  logic           [NUM_CLASSES-1:0]                   pfc_enable_r;
+  logic           [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pfc_time_r;
 
   // HEADER FIELDS
-  logic                                     first;
-  logic [47:0]                              dst_mac;
-  logic [15:0]                              ether_type;
-  logic [15:0]                              opcode;
-  logic [2:0]                               pcp;
-  logic [NUM_CLASSES-1:0]                   hdr_enable;
-  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] hdr_time;
-  logic                                     is_ctrl;
-  logic                                     is_pfc;
-  logic [NBYTES_W-1:0]                      nbytes;
-  logic [LEN_W-1:0]                         length;
-  logic                                     runt;
-  logic                                     giant_cut;
-  logic                                     giant_long;
+  logic                                               first;
+  logic           [           47:0]                   dst_mac;
+  logic           [           15:0]                   ether_type;
+  logic           [           15:0]                   opcode;
+  logic           [            2:0]                   pcp;
+  logic           [NUM_CLASSES-1:0]                   hdr_enable;
+  logic           [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] hdr_time;
+  logic                                               is_ctrl;
+  logic                                               is_pfc;
+  logic           [   NBYTES_W-1:0]                   nbytes;
+  logic           [      LEN_W-1:0]                   length;
+  logic                                               runt;
+  logic                                               giant_cut;
+  logic                                               giant_long;
 
   // OUTPUT
-  logic                                     out_valid_nxt;
-  gtm_beat_t                                out_beat_nxt;
-  logic                                     out_valid_r;
-  gtm_beat_t                                out_beat_r;
-  logic                                     pfc_valid_nxt;
-  logic                                     pfc_valid_r;
-  logic [NUM_CLASSES-1:0]                   pfc_enable_out_r;
-  logic [NUM_CLASSES-1:0]                   pfc_nonzero_r;
-  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pfc_time_out_r;
-  gtm_frame_evt_t                           rx_frame_nxt;
-  gtm_frame_evt_t                           rx_err_nxt;
-  gtm_frame_evt_t                           runt_nxt;
-  gtm_frame_evt_t                           giant_nxt;
-  gtm_frame_evt_t                           mac_ctrl_nxt;
-  gtm_frame_evt_t                           rx_frame_r;
-  gtm_frame_evt_t                           rx_err_r;
-  gtm_frame_evt_t                           runt_r;
-  gtm_frame_evt_t                           giant_r;
-  gtm_frame_evt_t                           mac_ctrl_r;
+  logic                                               out_valid_nxt;
+  gtm_beat_t                                          out_beat_nxt;
+  logic                                               out_valid_r;
+  gtm_beat_t                                          out_beat_r;
+  logic                                               pfc_valid_nxt;
+  logic                                               pfc_valid_r;
+  logic           [NUM_CLASSES-1:0]                   pfc_enable_out_r;
+  logic           [NUM_CLASSES-1:0]                   pfc_nonzero_r;
+  logic           [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pfc_time_out_r;
+  gtm_frame_evt_t                                     rx_frame_nxt;
+  gtm_frame_evt_t                                     rx_err_nxt;
+  gtm_frame_evt_t                                     runt_nxt;
+  gtm_frame_evt_t                                     giant_nxt;
+  gtm_frame_evt_t                                     mac_ctrl_nxt;
+  gtm_frame_evt_t                                     rx_frame_r;
+  gtm_frame_evt_t                                     rx_err_r;
+  gtm_frame_evt_t                                     runt_r;
+  gtm_frame_evt_t                                     giant_r;
+  gtm_frame_evt_t                                     mac_ctrl_r;
 
   // PORT SAMPLING
   // Ready follows the reset input directly, so a beat in the first cycle
@@ -131,12 +131,18 @@ module gtm_pfc_rx
   endfunction
 
   always_comb begin
-    first      = !in_frame_r;
-    dst_mac    = {data_byte(in_data_r, 0), data_byte(in_data_r, 1), data_byte(in_data_r, 2),
-                  data_byte(in_data_r, 3), data_byte(in_data_r, 4), data_byte(in_data_r, 5)};
+    first = !in_frame_r;
+    dst_mac = {
+      data_byte(in_data_r, 0),
+      data_byte(in_data_r, 1),
+      data_byte(in_data_r, 2),
+      data_byte(in_data_r, 3),
+      data_byte(in_data_r, 4),
+      data_byte(in_data_r, 5)
+    };
     ether_type = {data_byte(in_data_r, 12), data_byte(in_data_r, 13)};
-    opcode     = {data_byte(in_data_r, 14), data_byte(in_data_r, 15)};
-    pcp        = data_byte(in_data_r, 14)[7:5];
+    opcode = {data_byte(in_data_r, 14), data_byte(in_data_r, 15)};
+    pcp = data_byte(in_data_r, 14) [7:5];
     hdr_enable = data_byte(in_data_r, 17);
     for (int p = 0; p < NUM_CLASSES; p++) begin
       hdr_time[p] = {data_byte(in_data_r, 18 + 2 * p), data_byte(in_data_r, 19 + 2 * p)};
@@ -228,24 +234,26 @@ module gtm_pfc_rx
 
   // FORWARDED BEAT AND EVENTS
   always_comb begin
-    out_valid_nxt       = in_valid_r && (kind == KIND_DATA) && !runt;
-    out_beat_nxt.sof    = first;
-    out_beat_nxt.eof    = in_last_r || giant_cut;
-    out_beat_nxt.cls    = beat_class;
+    out_valid_nxt = in_valid_r && (kind == KIND_DATA) && !runt;
+    out_beat_nxt.sof = first;
+    out_beat_nxt.eof = in_last_r || giant_cut;
+    out_beat_nxt.cls = beat_class;
     out_beat_nxt.nbytes = giant_cut ? '1 : nbytes;
-    out_beat_nxt.err    = (in_last_r && in_user_r) || giant_cut || giant_long;
-    out_beat_nxt.epoch  = 1'b0;
-    out_beat_nxt.data   = in_data_r;
+    out_beat_nxt.err = (in_last_r && in_user_r) || giant_cut || giant_long;
+    out_beat_nxt.epoch = 1'b0;
+    out_beat_nxt.data = in_data_r;
 
     pfc_valid_nxt = in_valid_r && in_last_r && (kind == KIND_PFC) && !in_user_r && !runt;
 
-    rx_frame_nxt = in_valid_r ? gtm_frame_evt_t'{valid: 1'b0, cls: beat_class, bytes: length} : '0;
-    rx_err_nxt   = rx_frame_nxt;
-    runt_nxt     = rx_frame_nxt;
-    giant_nxt    = rx_frame_nxt;
+    rx_frame_nxt = in_valid_r ? gtm_frame_evt_t
+'{valid: 1'b0, cls: beat_class, bytes: length}
+    : '0;
+    rx_err_nxt = rx_frame_nxt;
+    runt_nxt = rx_frame_nxt;
+    giant_nxt = rx_frame_nxt;
     mac_ctrl_nxt = rx_frame_nxt;
     if (in_valid_r) begin
-      runt_nxt.valid     = runt;
+      runt_nxt.valid = runt;
       mac_ctrl_nxt.valid = in_last_r && !runt && (kind == KIND_CTRL || (kind == KIND_PFC && in_user_r));
       if (kind == KIND_DATA && !runt) begin
         giant_nxt.valid    = giant_cut || giant_long;
@@ -307,12 +315,13 @@ module gtm_pfc_rx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_ready_in_reset: assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_tready);
-  a_keep_contiguous: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
+  a_keep_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tvalid |-> ((i_tkeep & (i_tkeep + 1'b1)) == '0) && i_tkeep[0]);
-  a_keep_full_inside: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tvalid && !i_tlast |-> &i_tkeep);
+  a_keep_full_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !i_tlast |-> &i_tkeep);
   logic out_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -323,14 +332,17 @@ module gtm_pfc_rx
     end
   end
 
-  a_out_framing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_beat.sof == !out_open_r));
-  a_out_max_beats: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_out_framing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_beat.sof == !out_open_r));
+  a_out_max_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid_r && (kind == KIND_DATA) |-> beat_cnt_r <= BEAT_CNT_W'(LAST_BEAT));
-  a_one_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({rx_frame_r.valid, rx_err_r.valid, runt_r.valid, giant_r.valid, mac_ctrl_r.valid,
-              pfc_valid_r}));
-  a_class_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {rx_frame_r.valid, rx_err_r.valid, runt_r.valid, giant_r.valid, mac_ctrl_r.valid, pfc_valid_r}
+  ));
+  a_class_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_nxt && !first |-> out_beat_nxt.cls == class_r);
 `endif
 

@@ -3,31 +3,31 @@ module gtm_pfc_timers
   import gtm_pkg::*;
   import gtm_pfc_pkg::*;
 (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
-  input  logic                                     i_pfc_rx_en,
-  input  logic [NUM_CLASSES-1:0][CLASS_W-1:0]      i_pcp_map,   // map of the paused direction
-  input  logic [NUM_CLASSES-1:0]                   i_lossless,  // lossless mask of that direction
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic                                i_pfc_rx_en,
+    input logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,    // map of the paused direction
+    input logic [NUM_CLASSES-1:0]              i_lossless,   // lossless mask of that direction
 
-  // ACCEPTED PFC FRAME
-  input  logic                                     i_pfc_valid,
-  input  logic [NUM_CLASSES-1:0]                   i_pfc_enable,
-  input  logic [NUM_CLASSES-1:0]                   i_pfc_nonzero,
-  input  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] i_pfc_time,
+    // ACCEPTED PFC FRAME
+    input logic                                     i_pfc_valid,
+    input logic [NUM_CLASSES-1:0]                   i_pfc_enable,
+    input logic [NUM_CLASSES-1:0]                   i_pfc_nonzero,
+    input logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] i_pfc_time,
 
-  // QUANTA
-  input  logic [1:0]                               i_ticks,
-  input  logic                                     i_rescale,
-  input  logic                                     i_rescale_up,
-  input  logic [1:0]                               i_rescale_bits,
+    // QUANTA
+    input logic [1:0] i_ticks,
+    input logic       i_rescale,
+    input logic       i_rescale_up,
+    input logic [1:0] i_rescale_bits,
 
-  // PAUSE AND EVENT
-  output logic [NUM_CLASSES-1:0]                   o_pause,
-  output logic                                     o_evt_valid,
-  output logic [NUM_CLASSES-1:0]                   o_evt_class
+    // PAUSE AND EVENT
+    output logic [NUM_CLASSES-1:0] o_pause,
+    output logic                   o_evt_valid,
+    output logic [NUM_CLASSES-1:0] o_evt_class
 );
 
-  logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0]   match_r;  // priority p maps to class c
+  logic [NUM_CLASSES-1:0][  NUM_CLASSES-1:0] match_r;  // priority p maps to class c
   logic [NUM_CLASSES-1:0]                    honour_r;
   logic [NUM_CLASSES-1:0]                    load;
   logic [NUM_CLASSES-1:0][PAUSE_TIMER_W-1:0] timer_r;
@@ -90,7 +90,7 @@ module gtm_pfc_timers
     pause_nxt     = '0;
     evt_class_nxt = '0;
     for (int p = 0; p < NUM_CLASSES; p++) begin
-      pause_nxt     |= running_nxt[p] ? match_r[p] : '0;
+      pause_nxt |= running_nxt[p] ? match_r[p] : '0;
       evt_class_nxt |= load[p] ? match_r[p] : '0;
     end
   end
@@ -114,15 +114,18 @@ module gtm_pfc_timers
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_CLASSES; p++) begin : g_assert
-    a_running_matches_timer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      running_r[p] == (timer_r[p] != '0));
-    a_load_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load[p] |=> timer_r[p] == PAUSE_TIMER_W'($past(i_pfc_time[p])));
-    a_no_load_when_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !honour_r[p] |-> !load[p]);
+    a_running_matches_timer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r[p] == (timer_r[p] != '0));
+    a_load_wins :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load[p] |=> timer_r[p] == PAUSE_TIMER_W'($past(
+        i_pfc_time[p]
+    )));
+    a_no_load_when_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !honour_r[p] |-> !load[p]);
   end
-  a_pause_needs_timer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (running_r == '0) |-> (o_pause == '0));
+  a_pause_needs_timer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (running_r == '0) |-> (o_pause == '0));
 `endif
 
 endmodule

@@ -3,40 +3,40 @@ module gtm_pfc_tx
   import gtm_pkg::*;
   import gtm_pfc_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_pfc_tx_en,
-  input  logic [PAUSE_TIME_W-1:0]             i_pause_time,
-  input  logic [47:0]                         i_src_mac,
-  input  logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,  // map of the controlled direction
-  input  logic [NUM_CLASSES-1:0]              i_xoff,
-  input  gtm_rate_e                           i_rate,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_pfc_tx_en,
+    input logic [PAUSE_TIME_W-1:0] i_pause_time,
+    input logic [47:0] i_src_mac,
+    input logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,  // map of the controlled direction
+    input logic [NUM_CLASSES-1:0] i_xoff,
+    input gtm_rate_e i_rate,
 
-  // QUANTA
-  input  logic [1:0]                          i_ticks,
-  input  logic                                i_rescale,
-  input  logic                                i_rescale_up,
-  input  logic [1:0]                          i_rescale_bits,
+    // QUANTA
+    input logic [1:0] i_ticks,
+    input logic       i_rescale,
+    input logic       i_rescale_up,
+    input logic [1:0] i_rescale_bits,
 
-  // SCHEDULER STREAM
-  input  logic                                i_sched_valid,
-  output logic                                o_sched_ready,
-  // Frames arrive whole and between boundaries, so sof and cls are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  gtm_beat_t                           i_sched_beat,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // SCHEDULER STREAM
+    input  logic      i_sched_valid,
+    output logic      o_sched_ready,
+    // Frames arrive whole and between boundaries, so sof and cls are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gtm_beat_t i_sched_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // MAC CLIENT
-  output logic                                o_tvalid,
-  input  logic                                i_tready,
-  output logic [DATA_W-1:0]                   o_tdata,
-  output logic [KEEP_W-1:0]                   o_tkeep,
-  output logic                                o_tlast,
-  output logic                                o_tuser,
+    // MAC CLIENT
+    output logic              o_tvalid,
+    input  logic              i_tready,
+    output logic [DATA_W-1:0] o_tdata,
+    output logic [KEEP_W-1:0] o_tkeep,
+    output logic              o_tlast,
+    output logic              o_tuser,
 
-  // EVENT
-  output logic                                o_evt_valid,
-  output logic [NUM_CLASSES-1:0]              o_evt_class
+    // EVENT
+    output logic                   o_evt_valid,
+    output logic [NUM_CLASSES-1:0] o_evt_class
 );
 
   localparam int GAP_W = $clog2(PFC_GAP_CYCLES);
@@ -53,42 +53,42 @@ module gtm_pfc_tx
   } out_beat_t;
 
   logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] match_r;
-  logic [NUM_CLASSES-1:0]                  xoff_prio_r;
-  logic [NUM_CLASSES-1:0]                  advertised_r;  // priorities named XOFF in the last frame
-  logic [NUM_CLASSES-1:0]                  advertised_nxt;
-  logic [PAUSE_TIMER_W-1:0]                refresh_r;
-  logic [PAUSE_TIMER_W-1:0]                refresh_nxt;
-  logic                                    refresh_due_r;
-  logic                                    refresh_due_nxt;
-  logic [GAP_W-1:0]                        gap_r;
-  logic [GAP_W-1:0]                        gap_nxt;
-  logic                                    in_frame_r;
-  logic                                    in_frame_nxt;
-  logic                                    request;
-  logic                                    send_pfc;
-  logic                                    take_data;
-  logic [NUM_CLASSES-1:0]                  pfc_enable;
-  logic [DATA_W-1:0]                       pfc_data;
-  logic [NUM_CLASSES-1:0]                  evt_class_nxt;
-  logic                                    evt_valid_r;
-  logic [NUM_CLASSES-1:0]                  evt_class_r;
+  logic [NUM_CLASSES-1:0] xoff_prio_r;
+  logic [NUM_CLASSES-1:0] advertised_r;  // priorities named XOFF in the last frame
+  logic [NUM_CLASSES-1:0] advertised_nxt;
+  logic [PAUSE_TIMER_W-1:0] refresh_r;
+  logic [PAUSE_TIMER_W-1:0] refresh_nxt;
+  logic refresh_due_r;
+  logic refresh_due_nxt;
+  logic [GAP_W-1:0] gap_r;
+  logic [GAP_W-1:0] gap_nxt;
+  logic in_frame_r;
+  logic in_frame_nxt;
+  logic request;
+  logic send_pfc;
+  logic take_data;
+  logic [NUM_CLASSES-1:0] pfc_enable;
+  logic [DATA_W-1:0] pfc_data;
+  logic [NUM_CLASSES-1:0] evt_class_nxt;
+  logic evt_valid_r;
+  logic [NUM_CLASSES-1:0] evt_class_r;
 
   // PORT MODEL
-  logic [WIRE_W-1:0]                       drain_rate;
-  logic [WIRE_W-1:0]                       port_queue_r;  // wire time ahead at line rate
-  logic [WIRE_W-1:0]                       port_queue_nxt;
-  logic [WIRE_W-1:0]                       port_drain;
-  logic [LEN_W-1:0]                        push_bytes;
-  logic                                    sof_allowed_r;
-  logic                                    pfc_slot;
+  logic [WIRE_W-1:0] drain_rate;
+  logic [WIRE_W-1:0] port_queue_r;  // wire time ahead at line rate
+  logic [WIRE_W-1:0] port_queue_nxt;
+  logic [WIRE_W-1:0] port_drain;
+  logic [LEN_W-1:0] push_bytes;
+  logic sof_allowed_r;
+  logic pfc_slot;
 
   // OUTPUT BUFFER
-  logic                                    push_valid;
-  logic                                    push_ready;
-  out_beat_t                               push_beat;
-  logic                                    pop_valid;
-  out_beat_t                               pop_beat;
-  logic [1:0]                              out_count_unused;
+  logic push_valid;
+  logic push_ready;
+  out_beat_t push_beat;
+  logic pop_valid;
+  out_beat_t pop_beat;
+  logic [1:0] out_count_unused;
 
   // XOFF IN PRIORITY TERMS
   always_ff @(posedge i_clk) begin
@@ -120,7 +120,7 @@ module gtm_pfc_tx
     endcase
   end
 
-  assign port_drain  = (port_queue_r < drain_rate) ? port_queue_r : drain_rate;
+  assign port_drain = (port_queue_r < drain_rate) ? port_queue_r : drain_rate;
 
   always_comb begin
     push_bytes = '0;
@@ -146,10 +146,10 @@ module gtm_pfc_tx
   // FRAME REQUEST
   assign request       = i_pfc_tx_en &&
                          ((xoff_prio_r != advertised_r) || (refresh_due_r && (advertised_r != '0)));
-  assign pfc_slot      = !in_frame_r && request && (gap_r == '0);
-  assign send_pfc      = pfc_slot && push_ready;
+  assign pfc_slot = !in_frame_r && request && (gap_r == '0);
+  assign send_pfc = pfc_slot && push_ready;
   assign o_sched_ready = push_ready && (in_frame_r || (sof_allowed_r && !pfc_slot));
-  assign take_data     = i_sched_valid && o_sched_ready;
+  assign take_data = i_sched_valid && o_sched_ready;
 
   // PFC FRAME CONTENT
   assign pfc_enable = xoff_prio_r | advertised_r;
@@ -157,8 +157,8 @@ module gtm_pfc_tx
   always_comb begin
     pfc_data = '0;
     for (int i = 0; i < 6; i++) begin
-      pfc_data[8*i+:8]       = PFC_DST_MAC[8*(5-i)+:8];
-      pfc_data[8*(6+i)+:8]   = i_src_mac[8*(5-i)+:8];
+      pfc_data[8*i+:8]     = PFC_DST_MAC[8*(5-i)+:8];
+      pfc_data[8*(6+i)+:8] = i_src_mac[8*(5-i)+:8];
     end
     pfc_data[8*12+:8] = ETYPE_MAC_CONTROL[15:8];
     pfc_data[8*13+:8] = ETYPE_MAC_CONTROL[7:0];
@@ -261,18 +261,18 @@ module gtm_pfc_tx
   // OUTPUT BUFFER
   // Two entries with a registered full flag, so tready reaches only flops.
   gtm_fifo #(
-    .WIDTH (OUT_W),
-    .DEPTH (2)
+      .WIDTH(OUT_W),
+      .DEPTH(2)
   ) u_out (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (push_valid),
-    .o_push_ready (push_ready),
-    .i_push_data  (push_beat),
-    .o_pop_valid  (pop_valid),
-    .i_pop_ready  (i_tready),
-    .o_pop_data   (pop_beat),
-    .o_count      (out_count_unused)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push_valid),
+      .o_push_ready(push_ready),
+      .i_push_data (push_beat),
+      .o_pop_valid (pop_valid),
+      .i_pop_ready (i_tready),
+      .o_pop_data  (pop_beat),
+      .o_count     (out_count_unused)
   );
 
   // Valid is gated by the reset input, so it is low from the first cycle of
@@ -295,18 +295,26 @@ module gtm_pfc_tx
     end
   end
 
-  a_tvalid_in_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    port_open_r |-> o_tvalid);
-  a_tx_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast) && $stable(o_tkeep));
-  a_pfc_between_frames: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    send_pfc |-> !in_frame_r && !take_data);
-  a_pfc_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tvalid_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_open_r |-> o_tvalid);
+  a_tx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tlast
+  ) && $stable(
+      o_tkeep
+  ));
+  a_pfc_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_pfc |-> !in_frame_r && !take_data);
+  a_pfc_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_pfc |=> !send_pfc [* (PFC_GAP_CYCLES - 1)]);
-  a_sched_no_gap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_frame_r |-> i_sched_valid);
-  a_no_pfc_when_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_pfc_tx_en |-> !send_pfc);
+  a_sched_no_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_frame_r |-> i_sched_valid);
+  a_no_pfc_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pfc_tx_en |-> !send_pfc);
 `endif
 
 endmodule

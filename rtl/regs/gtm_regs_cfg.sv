@@ -3,21 +3,21 @@ module gtm_regs_cfg
   import gtm_pkg::*;
   import gtm_regs_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // REGISTER ACCESS
-  input  logic        i_wr_en,     // first access cycle of a write
-  input  gtm_addr_t   i_addr,
-  input  gtm_word_t   i_wdata,
-  input  logic [3:0]  i_strb,
-  output logic        o_hit,       // address is a register of this block
-  output logic        o_wr_error,  // write refused, valid with o_hit
-  output gtm_word_t   o_rd_data,
+    // REGISTER ACCESS
+    input  logic            i_wr_en,     // first access cycle of a write
+    input  gtm_addr_t       i_addr,
+    input  gtm_word_t       i_wdata,
+    input  logic      [3:0] i_strb,
+    output logic            o_hit,       // address is a register of this block
+    output logic            o_wr_error,  // write refused, valid with o_hit
+    output gtm_word_t       o_rd_data,
 
-  // UNITS
-  output gtm_cfg_t    o_cfg,
-  input  gtm_status_t i_status
+    // UNITS
+    output gtm_cfg_t    o_cfg,
+    input  gtm_status_t i_status
 );
 
   localparam int PORTS = 2;
@@ -28,29 +28,28 @@ module gtm_regs_cfg
   localparam int RATE_W = $bits(gtm_rate_e);
   localparam gtm_addr_t ARRAY_LAST = gtm_addr_t'(WORD_BYTES * (NUM_CLASSES - 1));
 
-  gtm_cfg_t                   cfg_r;
-  gtm_cfg_t                   cfg_nxt;
-  gtm_port_cfg_t [PORTS-1:0]  port_cfg;
-  gtm_port_cfg_t [PORTS-1:0]  port_cfg_nxt;
-  logic                       hit;
-  logic                       read_only;
-  logic                       refused;
-  gtm_word_t                  current;
-  gtm_word_t                  merged;
-  logic [CLASS_W-1:0]         index;
-  logic                       spilling;
-  logic                       port;  // 0 local, 1 span
-  logic                       aligned;
+  gtm_cfg_t                    cfg_r;
+  gtm_cfg_t                    cfg_nxt;
+  gtm_port_cfg_t [  PORTS-1:0] port_cfg;
+  gtm_port_cfg_t [  PORTS-1:0] port_cfg_nxt;
+  logic                        hit;
+  logic                        read_only;
+  logic                        refused;
+  gtm_word_t                   current;
+  gtm_word_t                   merged;
+  logic          [CLASS_W-1:0] index;
+  logic                        spilling;
+  logic                        port;  // 0 local, 1 span
+  logic                        aligned;
 
   assign port_cfg[0] = cfg_r.local_port;
   assign port_cfg[1] = cfg_r.span_port;
-  assign index       = i_addr[CLASS_IDX_LSB+:CLASS_W];
+  assign index = i_addr[CLASS_IDX_LSB+:CLASS_W];
   // A class that has handed over still has ring data while its spill bit is
   // clear, and the spill clock enable stays high until that data is gone.
-  assign spilling    = (|i_status.spill_mode) || i_status.spill_clk_en;
-  assign aligned     = (i_addr[CLASS_IDX_LSB-1:0] == '0);
-  assign port        = (i_addr[APB_ADDR_W-1:BLOCK_LSB]
-                        == ADDR_SPAN_PCP_MAP[APB_ADDR_W-1:BLOCK_LSB]);
+  assign spilling = (|i_status.spill_mode) || i_status.spill_clk_en;
+  assign aligned = (i_addr[CLASS_IDX_LSB-1:0] == '0);
+  assign port = (i_addr[APB_ADDR_W-1:BLOCK_LSB] == ADDR_SPAN_PCP_MAP[APB_ADDR_W-1:BLOCK_LSB]);
 
   // DECODE, READ AND WRITE
   // current is the register as read. merged is the write under the strobes,
@@ -209,21 +208,21 @@ module gtm_regs_cfg
       end
       ADDR_SEG_COUNT: begin
         current = 32'(cfg_r.spill.seg_count);
-        merged  = merge_strobe(current, i_wdata, i_strb);
+        merged = merge_strobe(current, i_wdata, i_strb);
         refused = spilling || (merged[SEG_CNT_W-1:0] == '0)
                   || (merged[SEG_CNT_W-1:0] > SEG_CNT_W'(SEG_COUNT_MAX));
         if (i_wr_en && !refused) begin
           cfg_nxt.spill.seg_count = merged[SEG_CNT_W-1:0];
         end
       end
-      [ADDR_SPILL_CELLS:ADDR_SPILL_CELLS+ARRAY_LAST]: begin
+      [ADDR_SPILL_CELLS : ADDR_SPILL_CELLS + ARRAY_LAST]: begin
         current = 32'(cfg_r.spill.spill_cells[index]);
         merged  = merge_strobe(current, i_wdata, i_strb);
         if (i_wr_en) begin
           cfg_nxt.spill.spill_cells[index] = merged[CELL_CNT_W-1:0];
         end
       end
-      [ADDR_REFILL_CELLS:ADDR_REFILL_CELLS+ARRAY_LAST]: begin
+      [ADDR_REFILL_CELLS : ADDR_REFILL_CELLS + ARRAY_LAST]: begin
         current = 32'(cfg_r.spill.refill_cells[index]);
         merged  = merge_strobe(current, i_wdata, i_strb);
         refused = (merged[CELL_CNT_W-1:0] < CELL_CNT_W'(REFILL_CELLS_MIN));
@@ -269,11 +268,11 @@ module gtm_regs_cfg
         read_only = 1'b1;
         current   = i_status.s2l_headroom;
       end
-      [ADDR_L2S_USE:ADDR_L2S_USE+ARRAY_LAST]: begin
+      [ADDR_L2S_USE : ADDR_L2S_USE + ARRAY_LAST]: begin
         read_only = 1'b1;
         current   = i_status.l2s_use[index];
       end
-      [ADDR_S2L_USE:ADDR_S2L_USE+ARRAY_LAST]: begin
+      [ADDR_S2L_USE : ADDR_S2L_USE + ARRAY_LAST]: begin
         read_only = 1'b1;
         current   = i_status.s2l_use[index];
       end
@@ -292,7 +291,7 @@ module gtm_regs_cfg
         current[CLASS_W-1:0]   = port_cfg[port].default_class;
         current[PFC_RX_EN_BIT] = port_cfg[port].pfc_rx_en;
         current[PFC_TX_EN_BIT] = port_cfg[port].pfc_tx_en;
-        merged  = merge_strobe(current, i_wdata, i_strb);
+        merged                 = merge_strobe(current, i_wdata, i_strb);
         if (i_wr_en) begin
           port_cfg_nxt[port].default_class = merged[CLASS_W-1:0];
           port_cfg_nxt[port].pfc_rx_en     = merged[PFC_RX_EN_BIT];
@@ -345,7 +344,7 @@ module gtm_regs_cfg
     hit = hit && aligned;
 
     cfg_nxt.local_port = port_cfg_nxt[0];
-    cfg_nxt.span_port  = port_cfg_nxt[1];
+    cfg_nxt.span_port = port_cfg_nxt[1];
   end
 
   function automatic gtm_word_t pcp_map_word(input logic [NUM_CLASSES-1:0][CLASS_W-1:0] map);
@@ -392,7 +391,8 @@ module gtm_regs_cfg
       (cfg_r.l2s.span_km == '0) && (cfg_r.l2s.hdrm_extra == '0) && (cfg_r.s2l.headroom == '0)
       && (cfg_r.spill.hbm_base[SEG_SHIFT-1:0] == '0);
   endproperty
-  a_unused_fields_zero: assert property (p_unused_fields_zero);
+  a_unused_fields_zero :
+  assert property (p_unused_fields_zero);
 
   property p_checked_fields_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -401,21 +401,32 @@ module gtm_regs_cfg
       && (cfg_r.span_port.pause_time >= PAUSE_TIME_W'(PAUSE_TIME_MIN))
       && (cfg_r.spill.seg_count != '0)
       && (cfg_r.spill.seg_count <= SEG_CNT_W'(SEG_COUNT_MAX))
-      && alpha_ok(cfg_r.l2s.alpha) && alpha_ok(cfg_r.s2l.alpha);
+      && alpha_ok(
+        cfg_r.l2s.alpha
+    ) && alpha_ok(
+        cfg_r.s2l.alpha
+    );
   endproperty
-  a_checked_fields_in_range: assert property (p_checked_fields_in_range);
+  a_checked_fields_in_range :
+  assert property (p_checked_fields_in_range);
 
   property p_ring_area_held_while_spilling;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      spilling |=> $stable(cfg_r.spill.hbm_base) && $stable(cfg_r.spill.seg_count);
+    @(posedge i_clk) disable iff (!i_rst_n) spilling |=> $stable(
+        cfg_r.spill.hbm_base
+    ) && $stable(
+        cfg_r.spill.seg_count
+    );
   endproperty
-  a_ring_area_held_while_spilling: assert property (p_ring_area_held_while_spilling);
+  a_ring_area_held_while_spilling :
+  assert property (p_ring_area_held_while_spilling);
 
   property p_no_change_without_write;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !i_wr_en |=> $stable(cfg_r);
+    @(posedge i_clk) disable iff (!i_rst_n) !i_wr_en |=> $stable(
+        cfg_r
+    );
   endproperty
-  a_no_change_without_write: assert property (p_no_change_without_write);
+  a_no_change_without_write :
+  assert property (p_no_change_without_write);
 `endif
 
 endmodule

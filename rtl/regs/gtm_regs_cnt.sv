@@ -3,22 +3,22 @@ module gtm_regs_cnt
   import gtm_pkg::*;
   import gtm_regs_pkg::*;
 (
-  input  logic                                     i_clk,
-  input  logic                                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // EVENTS
-  input  logic [CNT_KINDS-1:0][NUM_CLASSES-1:0]    i_evt_hit,
-  input  logic [CNT_KINDS-1:0][LEN_W-1:0]          i_evt_bytes,  // byte kinds only
+    // EVENTS
+    input logic [CNT_KINDS-1:0][NUM_CLASSES-1:0] i_evt_hit,
+    input logic [CNT_KINDS-1:0][      LEN_W-1:0] i_evt_bytes, // byte kinds only
 
-  // REGISTER ACCESS, in the first access cycle
-  input  logic                                     i_req_valid,
-  input  logic                                     i_req_clear,  // else a read
-  input  logic [CNT_SLOT_W-1:0]                    i_req_slot,
-  input  logic                                     i_clear_all,
+    // REGISTER ACCESS, in the first access cycle
+    input logic                  i_req_valid,
+    input logic                  i_req_clear,  // else a read
+    input logic [CNT_SLOT_W-1:0] i_req_slot,
+    input logic                  i_clear_all,
 
-  // READ RESULT, CNT_READ_LAT cycles after the request
-  output logic                                     o_rd_valid,
-  output logic [CNT_COUNT_W-1:0]                   o_rd_count
+    // READ RESULT, CNT_READ_LAT cycles after the request
+    output logic                   o_rd_valid,
+    output logic [CNT_COUNT_W-1:0] o_rd_count
 );
 
   // The sweep visits every slot once in CNT_SLOTS cycles that register
@@ -31,58 +31,58 @@ module gtm_regs_cnt
   localparam int BYTES_DELTA_W = $clog2(SWEEP_CYCLES * BEAT_BYTES + MAX_FRAME_BYTES + 1);
   localparam int DELTA_W = BYTES_DELTA_W;
 
-  typedef logic [CNT_SLOT_W-1:0]  slot_t;
+  typedef logic [CNT_SLOT_W-1:0] slot_t;
   typedef logic [CNT_COUNT_W-1:0] count_t;
-  typedef logic [DELTA_W-1:0]     delta_t;
+  typedef logic [DELTA_W-1:0] delta_t;
 
   // ISSUE
-  slot_t                            take_slot;
-  logic                             take_en;
-  delta_t                           take_delta;
-  logic                             sweep_issue;
-  logic                             issue_valid;
-  logic                             issue_read_ram;
-  slot_t                            sweep_r;
-  logic [CNT_KINDS-1:0]             take_kind;
-  logic [NUM_CLASSES-1:0]           take_class;
-  delta_t [CNT_SLOTS-1:0]           delta;
+  slot_t                    take_slot;
+  logic                     take_en;
+  delta_t                   take_delta;
+  logic                     sweep_issue;
+  logic                     issue_valid;
+  logic                     issue_read_ram;
+  slot_t                    sweep_r;
+  logic   [  CNT_KINDS-1:0] take_kind;
+  logic   [NUM_CLASSES-1:0] take_class;
+  delta_t [  CNT_SLOTS-1:0] delta;
 
   // F1: RAM read in flight
-  logic                             f1_valid_r;
-  logic                             f1_apb_r;
-  logic                             f1_zero_r;
-  slot_t                            f1_slot_r;
-  delta_t                           f1_delta_r;
-  logic                             f1_live_r;
-  count_t                           ram_rdata;
+  logic                     f1_valid_r;
+  logic                     f1_apb_r;
+  logic                     f1_zero_r;
+  slot_t                    f1_slot_r;
+  delta_t                   f1_delta_r;
+  logic                     f1_live_r;
+  count_t                   ram_rdata;
 
   // F2: add
-  logic                             f2_valid_r;
-  logic                             f2_apb_r;
-  logic                             f2_zero_r;
-  slot_t                            f2_slot_r;
-  delta_t                           f2_delta_r;
-  logic                             f2_live_r;
-  count_t                           f2_word_r;
-  logic                             f2_from_f3_r;  // newest count is the one being written
-  logic                             f2_from_w1_r;  // written last cycle
-  logic                             f2_from_w2_r;  // written in the cycle of the RAM read
-  count_t                           f2_base;
-  count_t                           f3_sum_nxt;
+  logic                     f2_valid_r;
+  logic                     f2_apb_r;
+  logic                     f2_zero_r;
+  slot_t                    f2_slot_r;
+  delta_t                   f2_delta_r;
+  logic                     f2_live_r;
+  count_t                   f2_word_r;
+  logic                     f2_from_f3_r;  // newest count is the one being written
+  logic                     f2_from_w1_r;  // written last cycle
+  logic                     f2_from_w2_r;  // written in the cycle of the RAM read
+  count_t                   f2_base;
+  count_t                   f3_sum_nxt;
 
   // F3: write back, and the two words written before it
-  logic                             f3_valid_r;
-  logic                             f3_apb_r;
-  slot_t                            f3_slot_r;
-  count_t                           f3_sum_r;
-  logic                             w1_valid_r;
-  slot_t                            w1_slot_r;
-  count_t                           w1_sum_r;
-  count_t                           w2_sum_r;
+  logic                     f3_valid_r;
+  logic                     f3_apb_r;
+  slot_t                    f3_slot_r;
+  count_t                   f3_sum_r;
+  logic                     w1_valid_r;
+  slot_t                    w1_slot_r;
+  count_t                   w1_sum_r;
+  count_t                   w2_sum_r;
 
   // A slot whose bit is clear reads as zero whatever its RAM word holds.
-  logic [CNT_SLOTS-1:0]             live_r;
-  logic [CNT_SLOTS-1:0]             live_nxt;
+  logic   [  CNT_SLOTS-1:0] live_r;
+  logic   [  CNT_SLOTS-1:0] live_nxt;
 
   // ISSUE SLOT
   // A register access wins the slot. A clear of every counter takes no slot,
@@ -96,8 +96,8 @@ module gtm_regs_cnt
   assign issue_read_ram = sweep_issue || (i_req_valid && !i_req_clear);
 
   always_comb begin
-    take_kind  = '0;
-    take_class = '0;
+    take_kind                                  = '0;
+    take_class                                 = '0;
     take_kind[take_slot[CNT_SLOT_W-1:CLASS_W]] = take_en;
     take_class[take_slot[CLASS_W-1:0]]         = 1'b1;
   end
@@ -121,9 +121,9 @@ module gtm_regs_cnt
     localparam int WIDTH = CNT_BYTE_KINDS[kind] ? BYTES_DELTA_W : FRAMES_DELTA_W;
     localparam bit SHARED = !CNT_MULTI_KINDS[kind];
 
-    logic                              restart_all;
-    logic [CLASSES-1:0]                hit;
-    logic [WIDTH-1:0]                  amount;
+    logic               restart_all;
+    logic [CLASSES-1:0] hit;
+    logic [  WIDTH-1:0] amount;
 
     assign restart_all = !i_rst_n || i_clear_all;
     assign hit         = i_rst_n ? i_evt_hit[kind][CLASSES-1:0] : '0;
@@ -161,10 +161,10 @@ module gtm_regs_cnt
         end
 
         gtm_clk_gate u_clk_gate (
-          .i_clk     (i_clk),
-          .i_en      (restart || hit[cls]),
-          .i_test_en (1'b0),
-          .o_clk     (slot_clk)
+            .i_clk    (i_clk),
+            .i_en     (restart || hit[cls]),
+            .i_test_en(1'b0),
+            .o_clk    (slot_clk)
         );
 
         always_ff @(posedge slot_clk) begin
@@ -180,16 +180,16 @@ module gtm_regs_cnt
 
   // COUNTER RAM
   gtm_rf_1r1w #(
-    .DEPTH (CNT_SLOTS),
-    .WIDTH (CNT_COUNT_W)
+      .DEPTH(CNT_SLOTS),
+      .WIDTH(CNT_COUNT_W)
   ) u_rf (
-    .i_clk   (i_clk),
-    .i_we    (f3_valid_r),
-    .i_waddr (f3_slot_r),
-    .i_wdata (f3_sum_r),
-    .i_re    (issue_read_ram),
-    .i_raddr (take_slot),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_we   (f3_valid_r),
+      .i_waddr(f3_slot_r),
+      .i_wdata(f3_sum_r),
+      .i_re   (issue_read_ram),
+      .i_raddr(take_slot),
+      .o_rdata(ram_rdata)
   );
 
   // F1
@@ -287,10 +287,10 @@ module gtm_regs_cnt
   logic live_clk;
 
   gtm_clk_gate u_live_clk_gate (
-    .i_clk     (i_clk),
-    .i_en      (!i_rst_n || f3_valid_r || i_clear_all),
-    .i_test_en (1'b0),
-    .o_clk     (live_clk)
+      .i_clk    (i_clk),
+      .i_en     (!i_rst_n || f3_valid_r || i_clear_all),
+      .i_test_en(1'b0),
+      .o_clk    (live_clk)
   );
 
   always_comb begin
@@ -355,50 +355,60 @@ module gtm_regs_cnt
 
   // ASSERTIONS
   property p_write_matches_model;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      f3_valid_r |-> f3_sum_r == f3_expect_r;
+    @(posedge i_clk) disable iff (!i_rst_n) f3_valid_r |-> f3_sum_r == f3_expect_r;
   endproperty
-  a_write_matches_model: assert property (p_write_matches_model);
+  a_write_matches_model :
+  assert property (p_write_matches_model);
 
   property p_event_known;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown(i_evt_hit);
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        i_evt_hit
+    );
   endproperty
-  a_event_known: assert property (p_event_known);
+  a_event_known :
+  assert property (p_event_known);
 
   property p_request_known;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown({i_req_valid, i_clear_all})
-      && (!i_req_valid || !$isunknown({i_req_clear, i_req_slot}));
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        {i_req_valid, i_clear_all}
+    ) && (!i_req_valid || !$isunknown(
+        {i_req_clear, i_req_slot}
+    ));
   endproperty
-  a_request_known: assert property (p_request_known);
+  a_request_known :
+  assert property (p_request_known);
 
   property p_request_mapped;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid |-> (i_req_slot < slot_t'(CNT_SLOTS)) && !i_clear_all;
   endproperty
-  a_request_mapped: assert property (p_request_mapped);
+  a_request_mapped :
+  assert property (p_request_mapped);
 
   // Register accesses must leave the sweep two cycles in three.
   property p_request_spacing;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid || i_clear_all |=> !i_req_valid && !i_clear_all ##1 !i_req_valid && !i_clear_all;
   endproperty
-  a_request_spacing: assert property (p_request_spacing);
+  a_request_spacing :
+  assert property (p_request_spacing);
 
   property p_read_latency;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && !i_req_clear |-> ##CNT_READ_LAT o_rd_valid;
   endproperty
-  a_read_latency: assert property (p_read_latency);
+  a_read_latency :
+  assert property (p_read_latency);
 
   for (genvar kind = 0; kind < CNT_KINDS; kind++) begin : g_kind_check
     if (!CNT_MULTI_KINDS[kind]) begin : g_one_class
       property p_one_class;
-        @(posedge i_clk) disable iff (!i_rst_n)
-          $onehot0(i_evt_hit[kind]);
+        @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+            i_evt_hit[kind]
+        );
       endproperty
-      a_one_class: assert property (p_one_class);
+      a_one_class :
+      assert property (p_one_class);
     end
   end
 
@@ -415,7 +425,8 @@ module gtm_regs_cnt
             + (CNT_BYTE_KINDS[KIND] ? (DELTA_W + 1)'(i_evt_bytes[KIND]) : (DELTA_W + 1)'(1))
             < (DELTA_W + 1)'(1) << WIDTH;
     endproperty
-    a_delta_no_wrap: assert property (p_delta_no_wrap);
+    a_delta_no_wrap :
+    assert property (p_delta_no_wrap);
   end
 `endif
 

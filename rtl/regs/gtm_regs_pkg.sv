@@ -277,10 +277,10 @@ package gtm_regs_pkg;
 
   // Counter slot of an address above the high-word bit, with hit clear where no counter is mapped
   function automatic cnt_decode_t cnt_decode(input logic [APB_ADDR_W-1:CNT_CLASS_LSB] word_addr);
-    cnt_key_t                    key;
-    logic [CLASS_W-1:0]          cls;
-    logic [CNT_KIND_INDEX_W-1:0] base;
-    logic                        hit;
+    cnt_key_t                        key;
+    logic     [         CLASS_W-1:0] cls;
+    logic     [CNT_KIND_INDEX_W-1:0] base;
+    logic                            hit;
     key  = word_addr[APB_ADDR_W-1:CNT_KEY_LSB];
     cls  = word_addr[CNT_CLASS_LSB+:CLASS_W];
     base = '0;

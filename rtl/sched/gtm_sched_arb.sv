@@ -2,23 +2,23 @@
 module gtm_sched_arb
   import gtm_pkg::*;
 #(
-  parameter int DEFICIT_W = 20
+    parameter int DEFICIT_W = 20
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic [NUM_CLASSES-1:0]                i_strict,
-  input  logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] i_quantum,
-  input  logic [NUM_CLASSES-1:0]                i_ready,     // complete frame queued
-  input  logic [NUM_CLASSES-1:0]                i_eligible,  // ready and not paused
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic [NUM_CLASSES-1:0]                i_strict,
+    input logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] i_quantum,
+    input logic [NUM_CLASSES-1:0]                i_ready,    // complete frame queued
+    input logic [NUM_CLASSES-1:0]                i_eligible, // ready and not paused
 
-  // CHARGE OF A FRAME THAT HAS BEEN READ
-  input  logic                                  i_charge_valid,
-  input  logic [CLASS_W-1:0]                    i_charge_class,
-  input  logic [LEN_W-1:0]                      i_charge_bytes,
+    // CHARGE OF A FRAME THAT HAS BEEN READ
+    input logic               i_charge_valid,
+    input logic [CLASS_W-1:0] i_charge_class,
+    input logic [  LEN_W-1:0] i_charge_bytes,
 
-  // REGISTERED CHOICE
-  output logic                                  o_sel_valid,
-  output logic [CLASS_W-1:0]                    o_sel_class
+    // REGISTERED CHOICE
+    output logic               o_sel_valid,
+    output logic [CLASS_W-1:0] o_sel_class
 );
 
   logic signed [DEFICIT_W-1:0] deficit_r[NUM_CLASSES];
@@ -27,19 +27,19 @@ module gtm_sched_arb
   logic signed [DEFICIT_W-1:0] deficit_plain[NUM_CLASSES];
   logic signed [DEFICIT_W-1:0] deficit_credit[NUM_CLASSES];
   logic signed [DEFICIT_W-1:0] charge[NUM_CLASSES];
-  logic [NUM_CLASSES-1:0]      strict_elig;
-  logic [NUM_CLASSES-1:0]      drr_elig;
-  logic [NUM_CLASSES-1:0]      drr_credit;  // eligible with a deficit that is not negative
-  logic [NUM_CLASSES-1:0]      rotated;
-  logic [CLASS_W-1:0]          turn_r;
-  logic [CLASS_W-1:0]          turn_nxt;
-  logic                        replenish;
-  logic                        sel_valid_nxt;
-  logic [CLASS_W-1:0]          sel_class_nxt;
-  logic                        sel_valid_r;
-  logic [CLASS_W-1:0]          sel_class_r;
-  logic [CLASS_W-1:0]          offset;
-  logic                        found;
+  logic [NUM_CLASSES-1:0] strict_elig;
+  logic [NUM_CLASSES-1:0] drr_elig;
+  logic [NUM_CLASSES-1:0] drr_credit;  // eligible with a deficit that is not negative
+  logic [NUM_CLASSES-1:0] rotated;
+  logic [CLASS_W-1:0] turn_r;
+  logic [CLASS_W-1:0] turn_nxt;
+  logic replenish;
+  logic sel_valid_nxt;
+  logic [CLASS_W-1:0] sel_class_nxt;
+  logic sel_valid_r;
+  logic [CLASS_W-1:0] sel_class_r;
+  logic [CLASS_W-1:0] offset;
+  logic found;
 
   // ELIGIBILITY
   always_comb begin
@@ -53,7 +53,7 @@ module gtm_sched_arb
   // Credit vector rotated so bit 0 is the class after the current turn
   always_comb begin
     for (int i = 0; i < NUM_CLASSES; i++) begin
-      rotated[i] = drr_credit[CLASS_W'(int'(turn_r) + 1 + i)];
+      rotated[i] = drr_credit[CLASS_W'(int'(turn_r)+1+i)];
     end
     offset = '0;
     found  = 1'b0;
@@ -136,14 +136,18 @@ module gtm_sched_arb
   localparam int DEFICIT_LIMIT = 1 << (DEFICIT_W - 2);
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_assert
-    a_deficit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_deficit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (deficit_r[c] < DEFICIT_W'(DEFICIT_LIMIT)) && (deficit_r[c] > -DEFICIT_W'(DEFICIT_LIMIT)));
-    a_replenish_only_in_debt: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_replenish_only_in_debt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       replenish && drr_elig[c] |-> deficit_r[c][DEFICIT_W-1]);
   end
-  a_sel_eligible: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sel_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_valid_nxt |-> i_eligible[sel_class_nxt]);
-  a_strict_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_strict_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_valid_nxt && !i_strict[sel_class_nxt] |-> (strict_elig == '0));
 `endif
 

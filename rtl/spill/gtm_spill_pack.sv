@@ -3,73 +3,73 @@ module gtm_spill_pack
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
 (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
-  input  logic [FLUSH_W-1:0]                      i_flush_cycles,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [FLUSH_W-1:0] i_flush_cycles,
 
-  // STAGING
-  input  logic                                    i_head_valid,
-  input  logic [CLASS_W-1:0]                      i_head_cls,
-  input  logic [LEN_W-1:0]                        i_head_len,
-  input  logic                                    i_head_epoch,
-  output logic                                    o_head_pop,
-  input  logic                                    i_beat_valid,
-  input  logic [DATA_W-1:0]                       i_beat_data,
-  output logic                                    o_beat_ready,
-  input  logic [NUM_CLASSES-1:0]                  i_class_waiting,
+    // STAGING
+    input  logic                   i_head_valid,
+    input  logic [    CLASS_W-1:0] i_head_cls,
+    input  logic [      LEN_W-1:0] i_head_len,
+    input  logic                   i_head_epoch,
+    output logic                   o_head_pop,
+    input  logic                   i_beat_valid,
+    input  logic [     DATA_W-1:0] i_beat_data,
+    output logic                   o_beat_ready,
+    input  logic [NUM_CLASSES-1:0] i_class_waiting,
 
-  // RING STATE OF EACH CLASS
-  input  logic [NUM_CLASSES-1:0]                  i_caught_up,
-  input  logic [NUM_CLASSES-1:0]                  i_own_epoch,   // epoch the unit may hand to writer 1
-  input  logic [NUM_CLASSES-1:0]                  i_pb_epoch,    // epoch of the pool B class list
-  input  logic [NUM_CLASSES-1:0]                  i_read_caught,  // every committed lane read
-  input  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]     i_class_room,   // signed
-  input  logic signed [AVAIL_W-1:0]               i_pb_avail,
-  output gtm_spill_pos_t [NUM_CLASSES-1:0]        o_pend,
-  output logic [NUM_CLASSES-1:0]                  o_dirty,
-  output logic [NUM_CLASSES-1:0][BLK_W-1:0]       o_wblk,
-  output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_map,       // record starts of the current block
-  output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_prev_map,
-  output logic [NUM_CLASSES-1:0]                  o_bnd_valid,  // epoch boundary of the class
-  output gtm_spill_pos_t [NUM_CLASSES-1:0]        o_bnd_pos,
-  output logic [NUM_CLASSES-1:0]                  o_bnd_epoch,  // epoch of the records past it
-  output logic [NUM_CLASSES-1:0][BLK_W-1:0]       o_bnd_blk,    // last block read before the join
-  output logic [NUM_CLASSES-1:0][MAP_W-1:0]       o_bnd_map,    // its record starts below the boundary
-  output logic [NUM_CLASSES-1:0]                  o_holds,      // a frame of the class is in hand
+    // RING STATE OF EACH CLASS
+    input logic [NUM_CLASSES-1:0] i_caught_up,
+    input logic [NUM_CLASSES-1:0] i_own_epoch,  // epoch the unit may hand to writer 1
+    input logic [NUM_CLASSES-1:0] i_pb_epoch,  // epoch of the pool B class list
+    input logic [NUM_CLASSES-1:0] i_read_caught,  // every committed lane read
+    input logic [NUM_CLASSES-1:0][AVAIL_W-1:0] i_class_room,  // signed
+    input logic signed [AVAIL_W-1:0] i_pb_avail,
+    output gtm_spill_pos_t [NUM_CLASSES-1:0] o_pend,
+    output logic [NUM_CLASSES-1:0] o_dirty,
+    output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_wblk,
+    output logic [NUM_CLASSES-1:0][MAP_W-1:0] o_map,  // record starts of the current block
+    output logic [NUM_CLASSES-1:0][MAP_W-1:0] o_prev_map,
+    output logic [NUM_CLASSES-1:0] o_bnd_valid,  // epoch boundary of the class
+    output gtm_spill_pos_t [NUM_CLASSES-1:0] o_bnd_pos,
+    output logic [NUM_CLASSES-1:0] o_bnd_epoch,  // epoch of the records past it
+    output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_bnd_blk,  // last block read before the join
+    output logic [NUM_CLASSES-1:0][MAP_W-1:0] o_bnd_map,  // its record starts below the boundary
+    output logic [NUM_CLASSES-1:0] o_holds,  // a frame of the class is in hand
 
-  // SEGMENTS
-  input  logic                                    i_seg_valid,
-  input  logic [SEG_IDX_W-1:0]                    i_seg_idx,
-  input  logic                                    i_seg_none,
-  output logic                                    o_seg_take,
-  output logic                                    o_link_valid,
-  output logic [SEG_IDX_W-1:0]                    o_link_from,
-  output logic [SEG_IDX_W-1:0]                    o_link_to,
-  output logic                                    o_first_valid,
-  output logic [CLASS_W-1:0]                      o_first_cls,
+    // SEGMENTS
+    input  logic                 i_seg_valid,
+    input  logic [SEG_IDX_W-1:0] i_seg_idx,
+    input  logic                 i_seg_none,
+    output logic                 o_seg_take,
+    output logic                 o_link_valid,
+    output logic [SEG_IDX_W-1:0] o_link_from,
+    output logic [SEG_IDX_W-1:0] o_link_to,
+    output logic                 o_first_valid,
+    output logic [  CLASS_W-1:0] o_first_cls,
 
-  // BLOCKS TO THE WRITE ENGINE
-  output logic                                    o_emit_valid,
-  output gtm_spill_emit_t                         o_emit,
-  input  logic                                    i_emit_ready,
-  input  logic                                    i_row_read_valid,
-  input  logic [CLASS_W-1:0]                      i_row_read_cls,
-  input  logic [1:0]                              i_row_read_row,
-  input  logic                                    i_bs_re,
-  input  logic [CLASS_W+1:0]                      i_bs_raddr,
-  output logic [DATA_W-1:0]                       o_bs_rdata,
+    // BLOCKS TO THE WRITE ENGINE
+    output logic                          o_emit_valid,
+    output gtm_spill_emit_t               o_emit,
+    input  logic                          i_emit_ready,
+    input  logic                          i_row_read_valid,
+    input  logic            [CLASS_W-1:0] i_row_read_cls,
+    input  logic            [        1:0] i_row_read_row,
+    input  logic                          i_bs_re,
+    input  logic            [CLASS_W+1:0] i_bs_raddr,
+    output logic            [ DATA_W-1:0] o_bs_rdata,
 
-  // DRAIN-THROUGH AND DROPS
-  output logic                                    o_drain_valid,
-  output gtm_beat_t                               o_drain_beat,
-  input  logic                                    i_drain_ready,
-  output logic                                    o_drain_resv_valid,
-  output logic [CLASS_W-1:0]                      o_drain_resv_cls,
-  output logic [7:0]                              o_drain_resv_cells,
-  output gtm_frame_evt_t                          o_drop,
-  input  logic                                    i_drop_ready,
+    // DRAIN-THROUGH AND DROPS
+    output logic                         o_drain_valid,
+    output gtm_beat_t                    o_drain_beat,
+    input  logic                         i_drain_ready,
+    output logic                         o_drain_resv_valid,
+    output logic           [CLASS_W-1:0] o_drain_resv_cls,
+    output logic           [        7:0] o_drain_resv_cells,
+    output gtm_frame_evt_t               o_drop,
+    input  logic                         i_drop_ready,
 
-  output logic                                    o_busy
+    output logic o_busy
 );
 
   localparam int LANE_BITS = 64;
@@ -81,56 +81,56 @@ module gtm_spill_pack
   } act_e;
 
   // PER-CLASS STATE
-  logic [NUM_CLASSES-1:0][BLK_W-1:0]       wblk_r;
-  logic [NUM_CLASSES-1:0][1:0]             row_r;
-  logic [NUM_CLASSES-1:0][2:0]             lane_r;
-  logic [DATA_W-1:0]                       part_row_r[NUM_CLASSES];
-  logic [NUM_CLASSES-1:0][LANE_W-1:0]      first_r;
-  logic [NUM_CLASSES-1:0][MAP_W-1:0]       map_r;
-  logic [NUM_CLASSES-1:0][MAP_W-1:0]       prev_map_r;
-  gtm_spill_pos_t [NUM_CLASSES-1:0]        end_r;
-  logic [NUM_CLASSES-1:0]                  dirty_r;
-  logic [NUM_CLASSES-1:0]                  full_r;  // the partial row is complete, not yet stored
-  logic [NUM_CLASSES-1:0][FLUSH_W-1:0]     idle_r;
-  logic [NUM_CLASSES-1:0][SEG_LEFT_W-1:0]  segleft_r;
-  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0]   wseg_r;
-  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0]   nseg_r;
-  logic [NUM_CLASSES-1:0]                  cur_seg_r;
-  logic [NUM_CLASSES-1:0]                  nseg_valid_r;
-  logic [NUM_CLASSES-1:0]                  any_seg_r;
-  logic [NUM_CLASSES-1:0]                  emit_busy_r;
-  logic [NUM_CLASSES-1:0][2:0]             rows_read_r;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] wblk_r;
+  logic [NUM_CLASSES-1:0][1:0] row_r;
+  logic [NUM_CLASSES-1:0][2:0] lane_r;
+  logic [DATA_W-1:0] part_row_r[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0][LANE_W-1:0] first_r;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] map_r;
+  logic [NUM_CLASSES-1:0][MAP_W-1:0] prev_map_r;
+  gtm_spill_pos_t [NUM_CLASSES-1:0] end_r;
+  logic [NUM_CLASSES-1:0] dirty_r;
+  logic [NUM_CLASSES-1:0] full_r;  // the partial row is complete, not yet stored
+  logic [NUM_CLASSES-1:0][FLUSH_W-1:0] idle_r;
+  logic [NUM_CLASSES-1:0][SEG_LEFT_W-1:0] segleft_r;
+  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0] wseg_r;
+  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0] nseg_r;
+  logic [NUM_CLASSES-1:0] cur_seg_r;
+  logic [NUM_CLASSES-1:0] nseg_valid_r;
+  logic [NUM_CLASSES-1:0] any_seg_r;
+  logic [NUM_CLASSES-1:0] emit_busy_r;
+  logic [NUM_CLASSES-1:0][2:0] rows_read_r;
 
   // CURRENT FRAME
-  logic                    ctx_valid_r;
-  act_e                    ctx_act_r;
-  logic [CLASS_W-1:0]      ctx_cls_r;
-  logic [LEN_W-1:0]        ctx_len_r;
-  logic [7:0]              ctx_beats_r;
-  logic [7:0]              ctx_idx_r;     // group or beat index
-  logic [REC_LANES_W-1:0]  ctx_left_r;    // lanes of the record not yet placed
-  logic [LANE_BITS-1:0]    carry_r;       // lane 7 of the previous beat, or the record header
-  logic                    ctx_epoch_r;
+  logic ctx_valid_r;
+  act_e ctx_act_r;
+  logic [CLASS_W-1:0] ctx_cls_r;
+  logic [LEN_W-1:0] ctx_len_r;
+  logic [7:0] ctx_beats_r;
+  logic [7:0] ctx_idx_r;  // group or beat index
+  logic [REC_LANES_W-1:0] ctx_left_r;  // lanes of the record not yet placed
+  logic [LANE_BITS-1:0] carry_r;  // lane 7 of the previous beat, or the record header
+  logic ctx_epoch_r;
 
   // EPOCH BOUNDARIES
-  logic [NUM_CLASSES-1:0]  bnd_valid_r;
+  logic [NUM_CLASSES-1:0] bnd_valid_r;
   gtm_spill_pos_t [NUM_CLASSES-1:0] bnd_pos_r;
-  logic [NUM_CLASSES-1:0]  bnd_epoch_r;
+  logic [NUM_CLASSES-1:0] bnd_epoch_r;
   logic [NUM_CLASSES-1:0][BLK_W-1:0] bnd_blk_r;
   logic [NUM_CLASSES-1:0][MAP_W-1:0] bnd_map_r;
 
   // DISPATCH DECISION
-  logic [REC_LANES_W-1:0]  head_lanes;
-  logic [7:0]              head_beats;
-  logic                    head_active;   // the class is being packed right now
-  logic                    drain_ok;
-  logic                    need_seg;
-  logic                    slot_free;
-  logic                    dispatch;
-  act_e                    dispatch_act;
-  logic                    stream_done;
-  logic                    flush_now;
-  logic                    flush_want_any;
+  logic [REC_LANES_W-1:0] head_lanes;
+  logic [7:0] head_beats;
+  logic head_active;  // the class is being packed right now
+  logic drain_ok;
+  logic need_seg;
+  logic slot_free;
+  logic dispatch;
+  act_e dispatch_act;
+  logic stream_done;
+  logic flush_now;
+  logic flush_want_any;
 
   assign head_lanes  = rec_lanes(i_head_len);
   assign head_beats  = len_beats(i_head_len);
@@ -143,10 +143,9 @@ module gtm_spill_pack
     drain_ok = i_caught_up[i_head_cls] && !head_active && !dirty_r[i_head_cls]
                && !emit_busy_r[i_head_cls]
                && (i_head_epoch == i_pb_epoch[i_head_cls])
-               && ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats}))
-               && (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK + BLOCK_CELLS)));
-    need_seg = !cur_seg_r[i_head_cls]
-               || (SEG_LEFT_W'(head_lanes) > segleft_r[i_head_cls]);
+               && ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats})) &&
+        (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK + BLOCK_CELLS)));
+    need_seg = !cur_seg_r[i_head_cls] || (SEG_LEFT_W'(head_lanes) > segleft_r[i_head_cls]);
     dispatch_act = ACT_PACK;
     if (drain_ok) begin
       dispatch_act = ACT_DRAIN;
@@ -163,15 +162,15 @@ module gtm_spill_pack
   assign o_seg_take = dispatch && (dispatch_act == ACT_PACK) && need_seg;
 
   // Segment bookkeeping at dispatch
-  assign o_link_valid  = o_seg_take && any_seg_r[i_head_cls];
-  assign o_link_from   = nseg_valid_r[i_head_cls] ? nseg_r[i_head_cls] : wseg_r[i_head_cls];
-  assign o_link_to     = i_seg_idx;
+  assign o_link_valid = o_seg_take && any_seg_r[i_head_cls];
+  assign o_link_from = nseg_valid_r[i_head_cls] ? nseg_r[i_head_cls] : wseg_r[i_head_cls];
+  assign o_link_to = i_seg_idx;
   assign o_first_valid = o_seg_take && !any_seg_r[i_head_cls];
-  assign o_first_cls   = i_head_cls;
+  assign o_first_cls = i_head_cls;
 
   // Drain reservation and drops at dispatch
   assign o_drain_resv_valid = dispatch && (dispatch_act == ACT_DRAIN);
-  assign o_drain_resv_cls   = i_head_cls;
+  assign o_drain_resv_cls = i_head_cls;
   assign o_drain_resv_cells = head_beats;
 
   always_comb begin
@@ -182,35 +181,35 @@ module gtm_spill_pack
   end
 
   // PLACEMENT OF ONE GROUP OF EIGHT LANES
-  logic [CLASS_W-1:0]         cls;
-  logic [2:0]                 o;
-  logic [1:0]                 r;
-  logic [3:0]                 m;
-  logic                       need_beat;
-  logic                       last_group;
-  logic [ROW_LANES-1:0][LANE_BITS-1:0] group;
-  logic [2*DATA_W-1:0]        window;
-  logic [15:0]                window_mask;
-  logic [DATA_W-1:0]          row_data;
-  logic [DATA_W-1:0]          upper;
-  logic [DATA_W-1:0]          upper_shift;
-  logic [4:0]                 fill;
-  logic                       complete;
-  logic                       crosses;
-  logic                       new_blk;
-  logic                       row_hazard;
-  logic                       pack_stall;
-  logic                       pack_go;
-  logic [LANE_W-1:0]          start_lane;
-  logic [LANE_W-1:0]          first_incl;
-  logic [MAP_W-1:0]           map_incl;
-  logic [3:0]                 o_raw;
-  logic                       fills_row;
-  logic                       write_out;
-  logic [2:0]                 o_next;
-  logic [1:0]                 r_next;
-  logic [BLK_W-1:0]           blk_next;
-  gtm_spill_pos_t             pos_next;
+  logic           [  CLASS_W-1:0]                cls;
+  logic           [          2:0]                o;
+  logic           [          1:0]                r;
+  logic           [          3:0]                m;
+  logic                                          need_beat;
+  logic                                          last_group;
+  logic           [ROW_LANES-1:0][LANE_BITS-1:0] group;
+  logic           [ 2*DATA_W-1:0]                window;
+  logic           [         15:0]                window_mask;
+  logic           [   DATA_W-1:0]                row_data;
+  logic           [   DATA_W-1:0]                upper;
+  logic           [   DATA_W-1:0]                upper_shift;
+  logic           [          4:0]                fill;
+  logic                                          complete;
+  logic                                          crosses;
+  logic                                          new_blk;
+  logic                                          row_hazard;
+  logic                                          pack_stall;
+  logic                                          pack_go;
+  logic           [   LANE_W-1:0]                start_lane;
+  logic           [   LANE_W-1:0]                first_incl;
+  logic           [    MAP_W-1:0]                map_incl;
+  logic           [          3:0]                o_raw;
+  logic                                          fills_row;
+  logic                                          write_out;
+  logic           [          2:0]                o_next;
+  logic           [          1:0]                r_next;
+  logic           [    BLK_W-1:0]                blk_next;
+  gtm_spill_pos_t                                pos_next;
 
   assign cls        = ctx_cls_r;
   assign o          = lane_r[cls];
@@ -274,8 +273,8 @@ module gtm_spill_pack
                       && (rows_read_r[cls] <= {1'b0, r});
   assign pack_stall = (need_beat && !i_beat_valid) || row_hazard || full_r[cls]
                       || (new_blk && (emit_busy_r[cls] || !i_emit_ready));
-  assign pack_go    = ctx_valid_r && (ctx_act_r == ACT_PACK) && !pack_stall;
-  assign write_out  = ctx_valid_r && (ctx_act_r == ACT_PACK) && full_r[cls] && !row_hazard;
+  assign pack_go = ctx_valid_r && (ctx_act_r == ACT_PACK) && !pack_stall;
+  assign write_out = ctx_valid_r && (ctx_act_r == ACT_PACK) && full_r[cls] && !row_hazard;
 
   // DRAIN AND DROP STREAMS
   logic drain_go;
@@ -283,8 +282,8 @@ module gtm_spill_pack
   logic last_beat;
 
   assign last_beat = (ctx_idx_r == ctx_beats_r - 8'd1);
-  assign drain_go  = ctx_valid_r && (ctx_act_r == ACT_DRAIN) && i_beat_valid && i_drain_ready;
-  assign drop_go   = ctx_valid_r && (ctx_act_r == ACT_DROP) && i_beat_valid;
+  assign drain_go = ctx_valid_r && (ctx_act_r == ACT_DRAIN) && i_beat_valid && i_drain_ready;
+  assign drop_go = ctx_valid_r && (ctx_act_r == ACT_DROP) && i_beat_valid;
 
   assign o_drain_valid = ctx_valid_r && (ctx_act_r == ACT_DRAIN) && i_beat_valid;
   always_comb begin
@@ -301,8 +300,8 @@ module gtm_spill_pack
   assign stream_done  = (pack_go && last_group) || ((drain_go || drop_go) && last_beat);
 
   // FLUSH
-  logic [NUM_CLASSES-1:0]  flush_want;
-  logic [CLASS_W-1:0]      flush_cls;
+  logic [NUM_CLASSES-1:0] flush_want;
+  logic [    CLASS_W-1:0] flush_cls;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -323,9 +322,9 @@ module gtm_spill_pack
   assign flush_now      = !ctx_valid_r && flush_want_any && i_emit_ready;
 
   // BLOCK STORE
-  logic                   bs_we;
-  logic [CLASS_W+1:0]     bs_waddr;
-  logic [DATA_W-1:0]      bs_wdata;
+  logic               bs_we;
+  logic [CLASS_W+1:0] bs_waddr;
+  logic [ DATA_W-1:0] bs_wdata;
 
   always_comb begin
     bs_we    = 1'b0;
@@ -344,16 +343,16 @@ module gtm_spill_pack
   end
 
   gtm_rf_1r1w #(
-    .DEPTH (NUM_CLASSES * ROWS),
-    .WIDTH (DATA_W)
+      .DEPTH(NUM_CLASSES * ROWS),
+      .WIDTH(DATA_W)
   ) u_block_store (
-    .i_clk   (i_clk),
-    .i_we    (bs_we),
-    .i_waddr (bs_waddr),
-    .i_wdata (bs_wdata),
-    .i_re    (i_bs_re),
-    .i_raddr (i_bs_raddr),
-    .o_rdata (o_bs_rdata)
+      .i_clk  (i_clk),
+      .i_we   (bs_we),
+      .i_waddr(bs_waddr),
+      .i_wdata(bs_wdata),
+      .i_re   (i_bs_re),
+      .i_raddr(i_bs_raddr),
+      .o_rdata(o_bs_rdata)
   );
 
   // EMISSION
@@ -477,7 +476,7 @@ module gtm_spill_pack
   logic seg_change;
   logic cur_seg_after;
 
-  assign seg_change    = pack_go && new_blk && (blk_next[BLK_IN_SEG_W-1:0] == '0);
+  assign seg_change = pack_go && new_blk && (blk_next[BLK_IN_SEG_W-1:0] == '0);
   assign cur_seg_after = (seg_change && cls == i_head_cls) ? nseg_valid_r[i_head_cls]
                                                            : cur_seg_r[i_head_cls];
 
@@ -594,29 +593,34 @@ module gtm_spill_pack
   assign o_wblk     = wblk_r;
   assign o_map      = map_r;
   assign o_prev_map = prev_map_r;
-  assign o_busy  = ctx_valid_r || (|dirty_r) || (|emit_busy_r);
+  assign o_busy     = ctx_valid_r || (|dirty_r) || (|emit_busy_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_lane_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_lane_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctx_valid_r && ctx_act_r == ACT_PACK && !full_r[cls] |-> {r, o} != '0)
   else $error("gtm_spill_pack: block header lane used for records");
-  a_seg_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pack_go |-> cur_seg_r[cls])
+  a_seg_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pack_go |-> cur_seg_r[cls])
   else $error("gtm_spill_pack: packing without a segment");
-  a_emit_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_emit_valid |-> i_emit_ready);
-  a_one_emit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_emit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_emit_valid |-> i_emit_ready);
+  a_one_emit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_emit_valid |-> !emit_busy_r[o_emit.cls]);
-  a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seg_take |-> i_seg_valid);
-  a_drain_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_take |-> i_seg_valid);
+  a_drain_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drain_valid && o_drain_beat.sof |-> ctx_epoch_r == i_pb_epoch[ctx_cls_r])
   else $error("gtm_spill_pack: drain-through frame outside the epoch of its class list");
-  a_bnd_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_bnd_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pack_go && (ctx_idx_r == '0) && bnd_valid_r[cls] |-> ctx_epoch_r == bnd_epoch_r[cls])
   else $error("gtm_spill_pack: a third epoch behind the boundary of class %0d", cls);
-  a_segleft: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_segleft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dispatch && dispatch_act == ACT_PACK && !need_seg
     |-> segleft_r[i_head_cls] >= SEG_LEFT_W'(head_lanes));
 `endif

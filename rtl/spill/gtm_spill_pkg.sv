@@ -35,7 +35,7 @@ package gtm_spill_pkg;
     logic [BLK_W-1:0]     blk;
     logic [LANE_W-1:0]    first;
     logic [MAP_W-1:0]     prev_map;
-    gtm_spill_pos_t       commit;  // end of the last record ending in this block or before
+    gtm_spill_pos_t       commit;    // end of the last record ending in this block or before
   } gtm_spill_emit_t;
 
   // Outstanding refill read
@@ -44,25 +44,25 @@ package gtm_spill_pkg;
     logic [SEG_IDX_W-1:0] seg;
     logic [BLK_W-1:0]     blk;
     logic [LANE_W-1:0]    start;
-    logic [LANE_W:0]      stop;        // 32 when the block is read to its end
-    logic                 at_commit;   // stop is the committed pointer, a record boundary
+    logic [LANE_W:0]      stop;       // 32 when the block is read to its end
+    logic                 at_commit;  // stop is the committed pointer, a record boundary
   } gtm_spill_tag_t;
 
   // HEADER FORMATS
   typedef struct packed {
-    logic [16:0]          check;     // 63:47
-    logic [MAP_W-1:0]     prev_map;  // lane i - 1 starts a record in the previous block
-    logic [LANE_W-1:0]    first;     // lane of the first record header, 0 if none
-    logic [7:0]           seq;       // block number mod 256
-    logic [CLASS_W-1:0]   cls;
+    logic [16:0]        check;     // 63:47
+    logic [MAP_W-1:0]   prev_map;  // lane i - 1 starts a record in the previous block
+    logic [LANE_W-1:0]  first;     // lane of the first record header, 0 if none
+    logic [7:0]         seq;       // block number mod 256
+    logic [CLASS_W-1:0] cls;
   } gtm_spill_blk_hdr_t;
 
   typedef struct packed {
-    logic [15:0]          check;     // 63:48
-    logic [29:0]          rsvd;
-    logic                 err;
-    logic [CLASS_W-1:0]   cls;
-    logic [LEN_W-1:0]     len;       // client bytes
+    logic [15:0]        check;  // 63:48
+    logic [29:0]        rsvd;
+    logic               err;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   len;    // client bytes
   } gtm_spill_rec_hdr_t;
 
   // Check code over the header bits below the check field
@@ -70,10 +70,9 @@ package gtm_spill_pkg;
     return b[16:0] ^ b[33:17] ^ {4'b0000, b[46:34]} ^ 17'h15A5A;
   endfunction
 
-  function automatic gtm_spill_blk_hdr_t blk_header(input logic [CLASS_W-1:0] cls,
-                                                    input logic [7:0] seq,
-                                                    input logic [LANE_W-1:0] first,
-                                                    input logic [MAP_W-1:0] prev_map);
+  function automatic gtm_spill_blk_hdr_t blk_header(
+      input logic [CLASS_W-1:0] cls, input logic [7:0] seq, input logic [LANE_W-1:0] first,
+      input logic [MAP_W-1:0] prev_map);
     gtm_spill_blk_hdr_t h;
     h          = '0;
     h.cls      = cls;
@@ -85,12 +84,9 @@ package gtm_spill_pkg;
   endfunction
 
   // Good block header: check, ring class and sequence as expected
-  function automatic logic blk_hdr_ok(input gtm_spill_blk_hdr_t h,
-                                      input logic [CLASS_W-1:0] cls,
+  function automatic logic blk_hdr_ok(input gtm_spill_blk_hdr_t h, input logic [CLASS_W-1:0] cls,
                                       input logic [7:0] seq);
-    return (h.check == blk_hdr_code(h[46:0]))
-           && (h.cls == cls)
-           && (h.seq == seq);
+    return (h.check == blk_hdr_code(h[46:0])) && (h.cls == cls) && (h.seq == seq);
   endfunction
 
   function automatic logic [15:0] rec_hdr_code(input logic [47:0] b);
@@ -108,12 +104,9 @@ package gtm_spill_pkg;
   endfunction
 
   // Good record header: check, ring class and a client length in range
-  function automatic logic rec_hdr_ok(input gtm_spill_rec_hdr_t h,
-                                      input logic [CLASS_W-1:0] cls);
-    return (h.check == rec_hdr_code(h[47:0]))
-           && (h.cls == cls)
-           && (h.len >= LEN_W'(MIN_FRAME_BYTES))
-           && (h.len <= LEN_W'(MAX_FRAME_BYTES));
+  function automatic logic rec_hdr_ok(input gtm_spill_rec_hdr_t h, input logic [CLASS_W-1:0] cls);
+    return (h.check == rec_hdr_code(h[47:0])) && (h.cls == cls) &&
+        (h.len >= LEN_W'(MIN_FRAME_BYTES)) && (h.len <= LEN_W'(MAX_FRAME_BYTES));
   endfunction
 
   // Lanes of a record, header included

@@ -3,70 +3,70 @@ module gtm_spill_rd
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic [HBM_ADDR_W-1:0]                  i_hbm_base,
-  input  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_refill_cells,
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic [ HBM_ADDR_W-1:0]                 i_hbm_base,
+    input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_refill_cells,
 
-  // RING STATE
-  input  gtm_spill_pos_t [NUM_CLASSES-1:0]       i_commit,
-  input  logic                                   i_first_valid,  // class takes its first segment
-  input  logic [CLASS_W-1:0]                     i_first_cls,
-  input  logic [SEG_IDX_W-1:0]                   i_first_seg,
-  output gtm_spill_pos_t [NUM_CLASSES-1:0]       o_rpos,
-  output logic [NUM_CLASSES-1:0]                 o_outstanding,
-  input  logic [NUM_CLASSES-1:0]                 i_active,       // ring holds unread data
+    // RING STATE
+    input  gtm_spill_pos_t [NUM_CLASSES-1:0] i_commit,
+    input  logic                             i_first_valid,  // class takes its first segment
+    input  logic           [    CLASS_W-1:0] i_first_cls,
+    input  logic           [  SEG_IDX_W-1:0] i_first_seg,
+    output gtm_spill_pos_t [NUM_CLASSES-1:0] o_rpos,
+    output logic           [NUM_CLASSES-1:0] o_outstanding,
+    input  logic           [NUM_CLASSES-1:0] i_active,       // ring holds unread data
 
-  // SUCCESSOR LOOKUP
-  output logic                                   o_look_valid,
-  output logic [SEG_IDX_W-1:0]                   o_look_seg,
-  input  logic                                   i_look_done,
-  input  logic [SEG_IDX_W-1:0]                   i_look_next,
-  output logic                                   o_passed_valid,  // reads moved past a segment
-  output logic [CLASS_W-1:0]                     o_passed_cls,
-  output logic [SEG_IDX_W-1:0]                   o_passed_seg,
+    // SUCCESSOR LOOKUP
+    output logic                 o_look_valid,
+    output logic [SEG_IDX_W-1:0] o_look_seg,
+    input  logic                 i_look_done,
+    input  logic [SEG_IDX_W-1:0] i_look_next,
+    output logic                 o_passed_valid,  // reads moved past a segment
+    output logic [  CLASS_W-1:0] o_passed_cls,
+    output logic [SEG_IDX_W-1:0] o_passed_seg,
 
-  // TAGS
-  input  logic                                   i_tag_valid,
-  input  logic [HBM_ID_W-1:0]                    i_tag,
-  output logic                                   o_issue,
-  output gtm_spill_tag_t                         o_issue_info,
-  input  logic                                   i_tag_done,
-  input  logic [CLASS_W-1:0]                     i_tag_done_cls,
-  input  logic [3:0]                             i_tag_done_cells,
+    // TAGS
+    input  logic                          i_tag_valid,
+    input  logic           [HBM_ID_W-1:0] i_tag,
+    output logic                          o_issue,
+    output gtm_spill_tag_t                o_issue_info,
+    input  logic                          i_tag_done,
+    input  logic           [ CLASS_W-1:0] i_tag_done_cls,
+    input  logic           [         3:0] i_tag_done_cells,
 
-  // AXI4 READ ADDRESS
-  output logic                                   o_arvalid,
-  input  logic                                   i_arready,
-  output logic [HBM_ID_W-1:0]                    o_arid,
-  output logic [HBM_ADDR_W-1:0]                  o_araddr,
+    // AXI4 READ ADDRESS
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    output logic [  HBM_ID_W-1:0] o_arid,
+    output logic [HBM_ADDR_W-1:0] o_araddr,
 
-  // POOL B
-  input  logic signed [AVAIL_W-1:0]              i_pb_avail,
-  input  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pb_class_cells,
-  input  logic                                   i_drain_resv_valid,
-  input  logic [CLASS_W-1:0]                     i_drain_resv_cls,
-  input  logic [7:0]                             i_drain_resv_cells,
-  input  logic                                   i_cell_written,  // writer 1 took a cell
-  input  logic [CLASS_W-1:0]                     i_cell_written_cls,
-  output logic [CELL_CNT_W-1:0]                  o_pb_resv,
-  output logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    o_class_room,
-  output logic [NUM_CLASSES-1:0]                 o_refill_held,  // pool B share nearly full
-  output logic [7:0]                             o_grant,        // guarantee cells taken this cycle
+    // POOL B
+    input logic signed [AVAIL_W-1:0] i_pb_avail,
+    input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pb_class_cells,
+    input logic i_drain_resv_valid,
+    input logic [CLASS_W-1:0] i_drain_resv_cls,
+    input logic [7:0] i_drain_resv_cells,
+    input logic i_cell_written,  // writer 1 took a cell
+    input logic [CLASS_W-1:0] i_cell_written_cls,
+    output logic [CELL_CNT_W-1:0] o_pb_resv,
+    output logic [NUM_CLASSES-1:0][AVAIL_W-1:0] o_class_room,
+    output logic [NUM_CLASSES-1:0] o_refill_held,  // pool B share nearly full
+    output logic [7:0] o_grant,  // guarantee cells taken this cycle
 
-  output logic                                   o_busy
+    output logic o_busy
 );
 
   localparam int OUT_W = 7;
   localparam int COOL = 4;
 
   // PER-CLASS READ STATE
-  gtm_spill_pos_t [NUM_CLASSES-1:0]       rpos_r;
-  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0]  rseg_r;
-  logic [NUM_CLASSES-1:0]                 rseg_ok_r;
-  logic [NUM_CLASSES-1:0][OUT_W-1:0]      out_r;
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    resv_r;
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    late_r;        // change of last cycle not yet in resv_r
+  gtm_spill_pos_t [NUM_CLASSES-1:0] rpos_r;
+  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0] rseg_r;
+  logic [NUM_CLASSES-1:0] rseg_ok_r;
+  logic [NUM_CLASSES-1:0][OUT_W-1:0] out_r;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_r;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] late_r;  // change of last cycle not yet in resv_r
 
   // ELIGIBILITY
   // The class conditions are registered, so they are a cycle old at the
@@ -75,17 +75,17 @@ module gtm_spill_rd
   // up, with nothing to read). The cool-down lets a read reach the registers
   // before the next pick. The pool B rule is taken as it arrives, because COOL
   // equals the reservation's delay into it.
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    limit_r;
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    used;
-  logic [NUM_CLASSES-1:0]                 has_data;
-  logic [NUM_CLASSES-1:0]                 need_look;
-  logic [NUM_CLASSES-1:0]                 data_r;        // unread data and its segment known
-  logic [NUM_CLASSES-1:0]                 below_r;       // below the class's refill limit
-  logic [NUM_CLASSES-1:0]                 inside_r;      // inside the class's guarantee
-  logic [NUM_CLASSES-1:0]                 room_ok;
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    resv_now;
-  logic [NUM_CLASSES-1:0]                 eligible;
-  logic                                   pool_ok;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] limit_r;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] used;
+  logic [NUM_CLASSES-1:0] has_data;
+  logic [NUM_CLASSES-1:0] need_look;
+  logic [NUM_CLASSES-1:0] data_r;  // unread data and its segment known
+  logic [NUM_CLASSES-1:0] below_r;  // below the class's refill limit
+  logic [NUM_CLASSES-1:0] inside_r;  // inside the class's guarantee
+  logic [NUM_CLASSES-1:0] room_ok;
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_now;
+  logic [NUM_CLASSES-1:0] eligible;
+  logic pool_ok;
 
   assign pool_ok = (i_pb_avail >= $signed(AVAIL_W'(BLOCK_CELLS + AVAIL_SLACK)));
 
@@ -102,8 +102,7 @@ module gtm_spill_rd
       used[c]          = AVAIL_W'(i_pb_class_cells[c]) + resv_now[c];
       has_data[c]      = (rpos_r[c] != i_commit[c]);
       need_look[c]     = has_data[c] && !rseg_ok_r[c];
-      room_ok[c]       = below_r[c]
-                         && (inside_r[c] || pool_ok);
+      room_ok[c]       = below_r[c] && (inside_r[c] || pool_ok);
       eligible[c]      = data_r[c] && room_ok[c];
       o_class_room[c]  = (limit_r[c] - resv_now[c]) - AVAIL_W'(i_pb_class_cells[c]);
       o_refill_held[c] = (AVAIL_W'(i_pb_class_cells[c]) + AVAIL_W'(BLOCK_CELLS) >= limit_r[c]);
@@ -118,13 +117,13 @@ module gtm_spill_rd
   // ingress frame before the claim reaches o_avail_cells. One class claims a
   // cycle, and the unit's own window takes the claim off avail from the next
   // cycle on, as it does for a read.
-  logic [NUM_CLASSES-1:0]                 granted_r;     // guarantee fixed while the ring is active
-  logic [NUM_CLASSES-1:0][AVAIL_W-1:0]    cap_r;         // cells + resv the guarantee covers
-  logic [CLASS_W-1:0]                     claim_cls;
-  logic                                   claim_any;
-  logic signed [AVAIL_W:0]                claim_room;
-  logic [AVAIL_W-1:0]                     claim_want;
-  logic [AVAIL_W-1:0]                     claim_cells;
+  logic [NUM_CLASSES-1:0] granted_r;  // guarantee fixed while the ring is active
+  logic [NUM_CLASSES-1:0][AVAIL_W-1:0] cap_r;  // cells + resv the guarantee covers
+  logic [CLASS_W-1:0] claim_cls;
+  logic claim_any;
+  logic signed [AVAIL_W:0] claim_room;
+  logic [AVAIL_W-1:0] claim_want;
+  logic [AVAIL_W-1:0] claim_cells;
 
   always_comb begin
     claim_cls = '0;
@@ -135,7 +134,7 @@ module gtm_spill_rd
         claim_any = 1'b1;
       end
     end
-    claim_room  = (AVAIL_W+1)'(i_pb_avail) - (AVAIL_W+1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
+    claim_room = (AVAIL_W + 1)'(i_pb_avail) - (AVAIL_W + 1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
     claim_want  = (used[claim_cls] < AVAIL_W'(GUARANTEE_CELLS))
                   ? AVAIL_W'(GUARANTEE_CELLS) - used[claim_cls] : '0;
     claim_cells = '0;
@@ -175,22 +174,22 @@ module gtm_spill_rd
   end
 
   // ROUND ROBIN
-  logic [CLASS_W-1:0]  rr_r;
-  logic [CLASS_W-1:0]  pick;
-  logic                pick_valid;
-  logic [2:0]          cool_r;
-  logic                issue;
-  logic                ar_push_ready;
+  logic [CLASS_W-1:0] rr_r;
+  logic [CLASS_W-1:0] pick;
+  logic               pick_valid;
+  logic [        2:0] cool_r;
+  logic               issue;
+  logic               ar_push_ready;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]          ar_count;
+  logic [        1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     pick       = '0;
     pick_valid = 1'b0;
     for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
-      if (eligible[CLASS_W'(rr_r + CLASS_W'(k))]) begin
+      if (eligible[CLASS_W'(rr_r+CLASS_W'(k))]) begin
         pick       = CLASS_W'(rr_r + CLASS_W'(k));
         pick_valid = 1'b1;
       end
@@ -201,20 +200,21 @@ module gtm_spill_rd
 
   // NEXT READ OF EACH CLASS
   // Worked out for every class from registers, so the pick only selects.
-  logic [NUM_CLASSES-1:0][LANE_W:0]  stop;
-  gtm_spill_pos_t [NUM_CLASSES-1:0]  next_pos;
-  logic [NUM_CLASSES-1:0]            at_commit;
-  logic [NUM_CLASSES-1:0]            seg_end;
+  logic           [NUM_CLASSES-1:0][LANE_W:0] stop;
+  gtm_spill_pos_t [NUM_CLASSES-1:0]           next_pos;
+  logic           [NUM_CLASSES-1:0]           at_commit;
+  logic           [NUM_CLASSES-1:0]           seg_end;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       stop[c]      = (i_commit[c].blk == rpos_r[c].blk) ? {1'b0, i_commit[c].lane}
                                                          : (LANE_W + 1)'(LANES);
-      next_pos[c]  = (stop[c] == (LANE_W + 1)'(LANES))
-                     ? '{blk: rpos_r[c].blk + 1'b1, lane: LANE_W'(1)}
-                     : '{blk: rpos_r[c].blk, lane: stop[c][LANE_W-1:0]};
+      next_pos[c] = (stop[c] == (LANE_W + 1)'(LANES)) ?
+      '{blk: rpos_r[c].blk + 1'b1, lane: LANE_W'(1)}
+      :
+      '{blk: rpos_r[c].blk, lane: stop[c][LANE_W-1:0]};
       at_commit[c] = (next_pos[c] == i_commit[c]);
-      seg_end[c]   = (next_pos[c].blk[BLK_IN_SEG_W-1:0] == '0) && (stop[c] == (LANE_W + 1)'(LANES));
+      seg_end[c] = (next_pos[c].blk[BLK_IN_SEG_W-1:0] == '0) && (stop[c] == (LANE_W + 1)'(LANES));
     end
   end
 
@@ -222,10 +222,10 @@ module gtm_spill_rd
   // The read is handed to the tracker and the address queue a cycle after the
   // pick. The tracker keeps offering the same tag until then, and the
   // cool-down keeps the stage free for the next pick.
-  logic                  issue_r;
-  gtm_spill_tag_t        issue_info_r;
-  logic [HBM_ID_W-1:0]   issue_tag_r;
-  logic [HBM_ADDR_W-1:0] addr;
+  logic                            issue_r;
+  gtm_spill_tag_t                  issue_info_r;
+  logic           [  HBM_ID_W-1:0] issue_tag_r;
+  logic           [HBM_ADDR_W-1:0] addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,31 +248,31 @@ module gtm_spill_rd
     end
   end
 
-  assign o_issue      = issue_r;
+  assign o_issue = issue_r;
   assign o_issue_info = issue_info_r;
   assign addr         = i_hbm_base + {{(HBM_ADDR_W-SEG_IDX_W-16){1'b0}}, issue_info_r.seg,
                                       issue_info_r.blk[BLK_IN_SEG_W-1:0], 8'd0};
 
   gtm_fifo #(
-    .WIDTH (HBM_ID_W + HBM_ADDR_W),
-    .DEPTH (2)
+      .WIDTH(HBM_ID_W + HBM_ADDR_W),
+      .DEPTH(2)
   ) u_ar (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (issue_r),
-    .o_push_ready (ar_push_ready),
-    .i_push_data  ({issue_tag_r, addr}),
-    .o_pop_valid  (o_arvalid),
-    .i_pop_ready  (i_arready),
-    .o_pop_data   ({o_arid, o_araddr}),
-    .o_count      (ar_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(issue_r),
+      .o_push_ready(ar_push_ready),
+      .i_push_data ({issue_tag_r, addr}),
+      .o_pop_valid (o_arvalid),
+      .i_pop_ready (i_arready),
+      .o_pop_data  ({o_arid, o_araddr}),
+      .o_count     (ar_count)
   );
 
   // SUCCESSOR LOOKUP, ONE CLASS AT A TIME
-  logic                look_busy_r;
-  logic [CLASS_W-1:0]  look_cls_r;
-  logic [CLASS_W-1:0]  look_pick;
-  logic                look_start;
+  logic               look_busy_r;
+  logic [CLASS_W-1:0] look_cls_r;
+  logic [CLASS_W-1:0] look_pick;
+  logic               look_start;
 
   always_comb begin
     look_pick = '0;
@@ -283,12 +283,12 @@ module gtm_spill_rd
     end
   end
 
-  assign look_start   = !look_busy_r && (|need_look);
+  assign look_start = !look_busy_r && (|need_look);
   assign o_look_valid = look_busy_r;
-  assign o_look_seg   = rseg_r[look_cls_r];
+  assign o_look_seg = rseg_r[look_cls_r];
   assign o_passed_valid = look_busy_r && i_look_done;
-  assign o_passed_cls   = look_cls_r;
-  assign o_passed_seg   = rseg_r[look_cls_r];
+  assign o_passed_cls = look_cls_r;
+  assign o_passed_seg = rseg_r[look_cls_r];
 
   // STATE UPDATES
   // Drain reservations and finished bursts arrive late in the cycle, from the
@@ -353,9 +353,9 @@ module gtm_spill_rd
         look_busy_r <= 1'b1;
         look_cls_r  <= look_pick;
       end else if (i_look_done) begin
-        look_busy_r            <= 1'b0;
-        rseg_r[look_cls_r]     <= i_look_next;
-        rseg_ok_r[look_cls_r]  <= 1'b1;
+        look_busy_r           <= 1'b0;
+        rseg_r[look_cls_r]    <= i_look_next;
+        rseg_ok_r[look_cls_r] <= 1'b1;
       end
     end
   end
@@ -365,7 +365,7 @@ module gtm_spill_rd
   // cycles; AVAIL_SLACK covers it.
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] held_r;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_copy_r;
-  logic [AVAIL_W+3:0]                  total;
+  logic [    AVAIL_W+3:0]              total;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,25 +406,35 @@ module gtm_spill_rd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_ar_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_arvalid && !i_arready |=> o_arvalid && $stable(o_arid) && $stable(o_araddr));
-  a_issue_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> i_tag_valid);
-  a_issue_same_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_arid
+  ) && $stable(
+      o_araddr
+  ));
+  a_issue_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_tag_valid);
+  a_issue_same_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_r |-> i_tag_valid && i_tag == issue_tag_r)
   else $error("gtm_spill_rd: tracker offered another tag before the issue");
-  a_issue_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_r |-> ar_push_ready);
-  a_issue_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_issue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> ar_push_ready);
+  a_issue_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> has_data[pick] && rseg_ok_r[pick])
   else $error("gtm_spill_rd: read issued on a stale class condition");
-  a_no_read_past_commit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_read_past_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (i_commit[pick].blk != rpos_r[pick].blk) || (i_commit[pick].lane > rpos_r[pick].lane))
   else $error("gtm_spill_rd: read past the committed pointer");
-  a_resv_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_resv_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !resv_now[0][AVAIL_W-1] && !resv_now[NUM_CLASSES-1][AVAIL_W-1])
   else $error("gtm_spill_rd: negative reservation");
-  a_out_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_out_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tag_done |-> out_r[i_tag_done_cls] != '0);
 `endif
 

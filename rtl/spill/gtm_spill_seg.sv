@@ -2,74 +2,74 @@
 module gtm_spill_seg
   import gtm_pkg::*;
 #(
-  parameter int SEGS = SEG_MAX
+    parameter int SEGS = SEG_MAX
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic [SEG_CNT_W-1:0]  i_seg_count,
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [SEG_CNT_W-1:0] i_seg_count,
 
-  // ALLOCATION
-  output logic                  o_valid,
-  output logic [SEG_IDX_W-1:0]  o_idx,
-  output logic                  o_none,
-  input  logic                  i_take,
+    // ALLOCATION
+    output logic                 o_valid,
+    output logic [SEG_IDX_W-1:0] o_idx,
+    output logic                 o_none,
+    input  logic                 i_take,
 
-  // CHAIN LINKS
-  input  logic                  i_link_valid,
-  input  logic [SEG_IDX_W-1:0]  i_link_from,
-  input  logic [SEG_IDX_W-1:0]  i_link_to,
-  input  logic                  i_look_valid,
-  input  logic [SEG_IDX_W-1:0]  i_look_seg,
-  output logic                  o_look_done,
-  output logic [SEG_IDX_W-1:0]  o_look_next,
+    // CHAIN LINKS
+    input  logic                 i_link_valid,
+    input  logic [SEG_IDX_W-1:0] i_link_from,
+    input  logic [SEG_IDX_W-1:0] i_link_to,
+    input  logic                 i_look_valid,
+    input  logic [SEG_IDX_W-1:0] i_look_seg,
+    output logic                 o_look_done,
+    output logic [SEG_IDX_W-1:0] o_look_next,
 
-  // RELEASE
-  input  logic                  i_free_valid,
-  input  logic [SEG_IDX_W-1:0]  i_free_seg,
+    // RELEASE
+    input logic                 i_free_valid,
+    input logic [SEG_IDX_W-1:0] i_free_seg,
 
-  output logic [SEG_CNT_W-1:0]  o_used,
-  output logic                  o_busy
+    output logic [SEG_CNT_W-1:0] o_used,
+    output logic                 o_busy
 );
 
   localparam int ADDR_W = $clog2(SEGS);
 
   // FREE LIST
   // Segments never used come from a counter, so reset needs no RAM walk.
-  logic [SEG_CNT_W-1:0]  fresh_r;
-  logic                  ready_valid_r;
-  logic [SEG_IDX_W-1:0]  ready_idx_r;
-  logic [SEG_CNT_W-1:0]  head_r;
-  logic [SEG_CNT_W-1:0]  tail_r;
-  logic [SEG_CNT_W-1:0]  stored;
-  logic                  list_rd;
-  logic                  list_rd_pending_r;
-  logic                  list_wr;
-  logic [SEG_IDX_W-1:0]  list_rdata;
-  logic                  fresh_left;
-  logic                  refill;
+  logic [SEG_CNT_W-1:0] fresh_r;
+  logic                 ready_valid_r;
+  logic [SEG_IDX_W-1:0] ready_idx_r;
+  logic [SEG_CNT_W-1:0] head_r;
+  logic [SEG_CNT_W-1:0] tail_r;
+  logic [SEG_CNT_W-1:0] stored;
+  logic                 list_rd;
+  logic                 list_rd_pending_r;
+  logic                 list_wr;
+  logic [SEG_IDX_W-1:0] list_rdata;
+  logic                 fresh_left;
+  logic                 refill;
 
-  logic                  rel_valid;
-  logic [SEG_IDX_W-1:0]  rel_seg;
-  logic                  rel_ready;
+  logic                 rel_valid;
+  logic [SEG_IDX_W-1:0] rel_seg;
+  logic                 rel_ready;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0]            rel_count;
+  logic [          2:0] rel_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gtm_fifo #(
-    .WIDTH      (SEG_IDX_W),
-    .DEPTH      (4),
-    .NEVER_FULL (1'b1)
+      .WIDTH     (SEG_IDX_W),
+      .DEPTH     (4),
+      .NEVER_FULL(1'b1)
   ) u_release (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (i_free_valid),
-    .o_push_ready (rel_ready),
-    .i_push_data  (i_free_seg),
-    .o_pop_valid  (rel_valid),
-    .i_pop_ready  (list_wr),
-    .o_pop_data   (rel_seg),
-    .o_count      (rel_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_free_valid),
+      .o_push_ready(rel_ready),
+      .i_push_data (i_free_seg),
+      .o_pop_valid (rel_valid),
+      .i_pop_ready (list_wr),
+      .o_pop_data  (rel_seg),
+      .o_count     (rel_count)
   );
 
   assign stored     = tail_r - head_r;
@@ -79,15 +79,15 @@ module gtm_spill_seg
   assign list_wr    = rel_valid && !list_rd;
 
   gtm_ram_sp #(
-    .DEPTH (SEGS),
-    .WIDTH (SEG_IDX_W)
+      .DEPTH(SEGS),
+      .WIDTH(SEG_IDX_W)
   ) u_free_list (
-    .i_clk   (i_clk),
-    .i_en    (list_rd || list_wr),
-    .i_we    (list_wr),
-    .i_addr  (list_wr ? tail_r[ADDR_W-1:0] : head_r[ADDR_W-1:0]),
-    .i_wdata (rel_seg),
-    .o_rdata (list_rdata)
+      .i_clk  (i_clk),
+      .i_en   (list_rd || list_wr),
+      .i_we   (list_wr),
+      .i_addr (list_wr ? tail_r[ADDR_W-1:0] : head_r[ADDR_W-1:0]),
+      .i_wdata(rel_seg),
+      .o_rdata(list_rdata)
   );
 
   always_ff @(posedge i_clk) begin
@@ -122,48 +122,48 @@ module gtm_spill_seg
   end
 
   assign o_valid = ready_valid_r;
-  assign o_idx   = ready_idx_r;
+  assign o_idx = ready_idx_r;
   assign o_none  = !ready_valid_r && !fresh_left && (stored == '0) && !list_rd_pending_r
                    && !rel_valid;
 
   // SUCCESSOR TABLE
-  logic                  link_valid;
+  logic                   link_valid;
   logic [2*SEG_IDX_W-1:0] link_data;
-  logic                  link_ready;
-  logic                  look_go;
+  logic                   link_ready;
+  logic                   look_go;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]            link_count;
+  logic [            1:0] link_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gtm_fifo #(
-    .WIDTH      (2 * SEG_IDX_W),
-    .DEPTH      (2),
-    .NEVER_FULL (1'b1)
+      .WIDTH     (2 * SEG_IDX_W),
+      .DEPTH     (2),
+      .NEVER_FULL(1'b1)
   ) u_links (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (i_link_valid),
-    .o_push_ready (link_ready),
-    .i_push_data  ({i_link_from, i_link_to}),
-    .o_pop_valid  (link_valid),
-    .i_pop_ready  (1'b1),
-    .o_pop_data   (link_data),
-    .o_count      (link_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_link_valid),
+      .o_push_ready(link_ready),
+      .i_push_data ({i_link_from, i_link_to}),
+      .o_pop_valid (link_valid),
+      .i_pop_ready (1'b1),
+      .o_pop_data  (link_data),
+      .o_count     (link_count)
   );
 
   assign look_go = i_look_valid && !link_valid && !o_look_done;
 
   gtm_ram_sp #(
-    .DEPTH (SEGS),
-    .WIDTH (SEG_IDX_W)
+      .DEPTH(SEGS),
+      .WIDTH(SEG_IDX_W)
   ) u_successor (
-    .i_clk   (i_clk),
-    .i_en    (link_valid || look_go),
-    .i_we    (link_valid),
-    .i_addr  (link_valid ? link_data[SEG_IDX_W+:SEG_IDX_W] : i_look_seg),
-    .i_wdata (link_data[SEG_IDX_W-1:0]),
-    .o_rdata (o_look_next)
+      .i_clk  (i_clk),
+      .i_en   (link_valid || look_go),
+      .i_we   (link_valid),
+      .i_addr (link_valid ? link_data[SEG_IDX_W+:SEG_IDX_W] : i_look_seg),
+      .i_wdata(link_data[SEG_IDX_W-1:0]),
+      .o_rdata(o_look_next)
   );
 
   always_ff @(posedge i_clk) begin
@@ -190,16 +190,16 @@ module gtm_spill_seg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_take: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> ready_valid_r);
-  a_release_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_free_valid |-> rel_ready);
-  a_link_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_link_valid |-> link_ready);
-  a_used_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    used_r <= SEG_CNT_W'(SEGS));
-  a_list_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stored <= SEG_CNT_W'(SEGS));
+  a_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ready_valid_r);
+  a_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> rel_ready);
+  a_link_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_valid |-> link_ready);
+  a_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SEG_CNT_W'(SEGS));
+  a_list_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stored <= SEG_CNT_W'(SEGS));
 `endif
 
 endmodule

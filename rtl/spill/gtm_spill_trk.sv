@@ -3,44 +3,44 @@ module gtm_spill_trk
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // TAG ISSUE
-  output logic                                o_tag_valid,
-  output logic [HBM_ID_W-1:0]                 o_tag,
-  input  logic                                i_issue,
-  input  gtm_spill_tag_t                      i_issue_info,
+    // TAG ISSUE
+    output logic                          o_tag_valid,
+    output logic           [HBM_ID_W-1:0] o_tag,
+    input  logic                          i_issue,
+    input  gtm_spill_tag_t                i_issue_info,
 
-  // AXI4 READ DATA
-  input  logic                                i_rvalid,
-  output logic                                o_rready,
-  input  logic [HBM_ID_W-1:0]                 i_rid,
-  input  logic [DATA_W-1:0]                   i_rdata,
-  input  logic [1:0]                          i_rresp,
-  input  logic                                i_rlast,
+    // AXI4 READ DATA
+    input  logic                i_rvalid,
+    output logic                o_rready,
+    input  logic [HBM_ID_W-1:0] i_rid,
+    input  logic [  DATA_W-1:0] i_rdata,
+    input  logic [         1:0] i_rresp,
+    input  logic                i_rlast,
 
-  // RELEASE TO THE UNPACKER
-  output logic [NUM_CLASSES-1:0]              o_head_ready,
-  output logic [NUM_CLASSES-1:0]              o_head_bad,       // response error or bad header
-  output logic [NUM_CLASSES-1:0][BLK_W-1:0]   o_head_blk,
-  output logic [NUM_CLASSES-1:0]              o_has_next,
-  output logic [NUM_CLASSES-1:0]              o_next_wait,      // next burst still landing
-  output logic [NUM_CLASSES-1:0]              o_next_map_valid, // next block's header is good
-  output logic [NUM_CLASSES-1:0][MAP_W-1:0]   o_next_map,
-  output logic [NUM_CLASSES-1:0]              o_second_ok,      // next burst landed and good
-  input  logic                                i_load,
-  input  logic [CLASS_W-1:0]                  i_load_cls,
-  input  logic                                i_load_second,    // load the burst after the head
-  output logic                                o_burst_valid,
-  output logic [ROWS*DATA_W-1:0]              o_burst,
-  output gtm_spill_tag_t                      o_burst_info,
-  output logic                                o_burst_rerr,
-  input  logic                                i_done,
-  input  logic [CLASS_W-1:0]                  i_done_cls,
+    // RELEASE TO THE UNPACKER
+    output logic [NUM_CLASSES-1:0] o_head_ready,
+    output logic [NUM_CLASSES-1:0] o_head_bad,  // response error or bad header
+    output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_head_blk,
+    output logic [NUM_CLASSES-1:0] o_has_next,
+    output logic [NUM_CLASSES-1:0] o_next_wait,  // next burst still landing
+    output logic [NUM_CLASSES-1:0] o_next_map_valid,  // next block's header is good
+    output logic [NUM_CLASSES-1:0][MAP_W-1:0] o_next_map,
+    output logic [NUM_CLASSES-1:0] o_second_ok,  // next burst landed and good
+    input logic i_load,
+    input logic [CLASS_W-1:0] i_load_cls,
+    input logic i_load_second,  // load the burst after the head
+    output logic o_burst_valid,
+    output logic [ROWS*DATA_W-1:0] o_burst,
+    output gtm_spill_tag_t o_burst_info,
+    output logic o_burst_rerr,
+    input logic i_done,
+    input logic [CLASS_W-1:0] i_done_cls,
 
-  output logic                                o_rd_err,
-  output logic                                o_busy
+    output logic o_rd_err,
+    output logic o_busy
 );
 
   localparam int TAGS = HBM_TAGS;
@@ -48,32 +48,32 @@ module gtm_spill_trk
 
   // FREE TAGS
   // Tags never used come from a counter, so reset needs no walk.
-  logic [TAG_CNT_W-1:0]  fresh_r;
-  logic                  recycled_valid;
-  logic [HBM_ID_W-1:0]   recycled_tag;
-  logic                  recycled_pop;
-  logic                  recycle_push;
-  logic [HBM_ID_W-1:0]   recycle_tag;
-  logic                  recycle_ready;
+  logic [TAG_CNT_W-1:0] fresh_r;
+  logic                 recycled_valid;
+  logic [ HBM_ID_W-1:0] recycled_tag;
+  logic                 recycled_pop;
+  logic                 recycle_push;
+  logic [ HBM_ID_W-1:0] recycle_tag;
+  logic                 recycle_ready;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TAG_CNT_W-1:0]  recycled_count;
+  logic [TAG_CNT_W-1:0] recycled_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gtm_fifo #(
-    .WIDTH      (HBM_ID_W),
-    .DEPTH      (TAGS),
-    .NEVER_FULL (1'b1)
+      .WIDTH     (HBM_ID_W),
+      .DEPTH     (TAGS),
+      .NEVER_FULL(1'b1)
   ) u_free_tags (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (recycle_push),
-    .o_push_ready (recycle_ready),
-    .i_push_data  (recycle_tag),
-    .o_pop_valid  (recycled_valid),
-    .i_pop_ready  (recycled_pop),
-    .o_pop_data   (recycled_tag),
-    .o_count      (recycled_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(recycle_push),
+      .o_push_ready(recycle_ready),
+      .i_push_data (recycle_tag),
+      .o_pop_valid (recycled_valid),
+      .i_pop_ready (recycled_pop),
+      .o_pop_data  (recycled_tag),
+      .o_count     (recycled_count)
   );
 
   assign o_tag_valid  = (fresh_r != TAG_CNT_W'(TAGS)) || recycled_valid;
@@ -91,11 +91,11 @@ module gtm_spill_trk
   // READ DATA STAGE
   // Beats are registered before the tag table is looked up, so the header
   // check and the table updates start from flops.
-  logic                 land_r;
-  logic [HBM_ID_W-1:0]  land_tag_r;
-  logic [DATA_W-1:0]    land_data_r;
-  logic                 land_err_r;   // SLVERR or DECERR
-  logic                 land_last_r;
+  logic                land_r;
+  logic [HBM_ID_W-1:0] land_tag_r;
+  logic [  DATA_W-1:0] land_data_r;
+  logic                land_err_r;  // SLVERR or DECERR
+  logic                land_last_r;
 
   assign o_rready = 1'b1;
 
@@ -119,27 +119,27 @@ module gtm_spill_trk
   // TAG TABLE
   // Each table has one read port, so the per-class heads below carry copies
   // of what the unpacker looks at.
-  gtm_spill_tag_t                 info_r[TAGS];
-  logic [TAGS-1:0]                complete_r;
-  logic [TAGS-1:0]                rerr_r;
-  logic [TAGS-1:0][1:0]           beat_r;
-  logic [TAGS-1:0][HBM_ID_W-1:0]  next_r;
-  logic [TAGS-1:0]                hdr_ok_r;
-  logic [TAGS-1:0][MAP_W-1:0]     map_r;
+  gtm_spill_tag_t                                      info_r     [TAGS];
+  logic               [       TAGS-1:0]                complete_r;
+  logic               [       TAGS-1:0]                rerr_r;
+  logic               [       TAGS-1:0][          1:0] beat_r;
+  logic               [       TAGS-1:0][ HBM_ID_W-1:0] next_r;
+  logic               [       TAGS-1:0]                hdr_ok_r;
+  logic               [       TAGS-1:0][    MAP_W-1:0] map_r;
 
   // Per-class lists in issue order
-  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  head_r;
-  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  second_r;
-  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  third_r;
-  logic [NUM_CLASSES-1:0][HBM_ID_W-1:0]  tail_r;
-  logic [NUM_CLASSES-1:0][TAG_CNT_W-1:0] count_r;
+  logic               [NUM_CLASSES-1:0][ HBM_ID_W-1:0] head_r;
+  logic               [NUM_CLASSES-1:0][ HBM_ID_W-1:0] second_r;
+  logic               [NUM_CLASSES-1:0][ HBM_ID_W-1:0] third_r;
+  logic               [NUM_CLASSES-1:0][ HBM_ID_W-1:0] tail_r;
+  logic               [NUM_CLASSES-1:0][TAG_CNT_W-1:0] count_r;
 
   // Block header checked as its first beat lands
-  gtm_spill_blk_hdr_t   land_hdr;
-  logic [CLASS_W-1:0]   land_cls;
-  logic [7:0]           land_seq;
-  logic                 land_first;
-  logic                 land_ok;
+  gtm_spill_blk_hdr_t                                  land_hdr;
+  logic               [    CLASS_W-1:0]                land_cls;
+  logic               [            7:0]                land_seq;
+  logic                                                land_first;
+  logic                                                land_ok;
 
   assign land_hdr   = land_data_r[63:0];
   assign land_cls   = info_r[land_tag_r].cls;
@@ -188,24 +188,24 @@ module gtm_spill_trk
   // is done the second moves up and the third is read from the tag table, the
   // only table read that depends on a class.
   typedef struct packed {
-    gtm_spill_tag_t      info;
-    logic                complete;
-    logic                rerr;
-    logic                hdr_ok;
-    logic [MAP_W-1:0]    map;
+    gtm_spill_tag_t   info;
+    logic             complete;
+    logic             rerr;
+    logic             hdr_ok;
+    logic [MAP_W-1:0] map;
   } slot_t;
 
-  slot_t [NUM_CLASSES-1:0]  head_slot_r;
-  slot_t [NUM_CLASSES-1:0]  second_slot_r;
-  slot_t [NUM_CLASSES-1:0]  head_slot;
-  slot_t [NUM_CLASSES-1:0]  second_slot;
-  slot_t                    third_slot;
-  slot_t                    issue_slot;
-  logic [HBM_ID_W-1:0]      done_third;
-  logic [HBM_ID_W-1:0]      done_fourth;
-  logic [NUM_CLASSES-1:0]   issue_c;
-  logic [NUM_CLASSES-1:0]   done_c;
-  logic [NUM_CLASSES-1:0][TAG_CNT_W-1:0] kept;  // bursts left ahead of an issued one
+  slot_t [NUM_CLASSES-1:0]                head_slot_r;
+  slot_t [NUM_CLASSES-1:0]                second_slot_r;
+  slot_t [NUM_CLASSES-1:0]                head_slot;
+  slot_t [NUM_CLASSES-1:0]                second_slot;
+  slot_t                                  third_slot;
+  slot_t                                  issue_slot;
+  logic  [   HBM_ID_W-1:0]                done_third;
+  logic  [   HBM_ID_W-1:0]                done_fourth;
+  logic  [NUM_CLASSES-1:0]                issue_c;
+  logic  [NUM_CLASSES-1:0]                done_c;
+  logic  [NUM_CLASSES-1:0][TAG_CNT_W-1:0] kept;  // bursts left ahead of an issued one
 
   function automatic slot_t landed(input slot_t s, input logic [HBM_ID_W-1:0] tag);
     slot_t t;
@@ -232,13 +232,18 @@ module gtm_spill_trk
       head_slot[c]   = landed(head_slot_r[c], head_r[c]);
       second_slot[c] = landed(second_slot_r[c], second_r[c]);
     end
-    third_slot = landed('{info:     info_r[done_third],
-                          complete: complete_r[done_third],
-                          rerr:     rerr_r[done_third],
-                          hdr_ok:   hdr_ok_r[done_third],
-                          map:      map_r[done_third]}, done_third);
-    issue_slot          = '0;
-    issue_slot.info     = i_issue_info;
+    third_slot = landed(
+      '{
+          info: info_r[done_third],
+          complete: complete_r[done_third],
+          rerr: rerr_r[done_third],
+          hdr_ok: hdr_ok_r[done_third],
+          map: map_r[done_third]
+      },
+      done_third
+    );
+    issue_slot = '0;
+    issue_slot.info = i_issue_info;
   end
 
   always_ff @(posedge i_clk) begin
@@ -285,16 +290,16 @@ module gtm_spill_trk
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_head_ready[c]     = (count_r[c] != '0) && head_slot_r[c].complete;
-      o_head_bad[c]       = !head_slot_r[c].hdr_ok || head_slot_r[c].rerr;
-      o_head_blk[c]       = head_slot_r[c].info.blk;
-      o_has_next[c]       = (count_r[c] > TAG_CNT_W'(1));
-      o_next_wait[c]      = o_has_next[c] && !second_slot_r[c].complete;
+      o_head_ready[c] = (count_r[c] != '0) && head_slot_r[c].complete;
+      o_head_bad[c] = !head_slot_r[c].hdr_ok || head_slot_r[c].rerr;
+      o_head_blk[c] = head_slot_r[c].info.blk;
+      o_has_next[c] = (count_r[c] > TAG_CNT_W'(1));
+      o_next_wait[c] = o_has_next[c] && !second_slot_r[c].complete;
       o_second_ok[c]      = o_has_next[c] && second_slot_r[c].complete
                             && second_slot_r[c].hdr_ok && !second_slot_r[c].rerr;
       o_next_map_valid[c] = o_second_ok[c]
                             && (second_slot_r[c].info.blk == head_slot_r[c].info.blk + 1'b1);
-      o_next_map[c]       = second_slot_r[c].map;
+      o_next_map[c] = second_slot_r[c].map;
     end
   end
 
@@ -303,18 +308,18 @@ module gtm_spill_trk
 
   // LANDING BUFFER
   // Incoming beats win a bank; a load reads each bank in a cycle it is free.
-  logic [ROWS-1:0]                bank_we;
-  logic [ROWS-1:0]                bank_re;
-  logic [ROWS-1:0]                bank_en;
-  logic [ROWS-1:0][DATA_W-1:0]    bank_rdata;
-  logic                           loading_r;
-  logic [HBM_ID_W-1:0]            load_tag_r;
-  gtm_spill_tag_t                 load_info_r;
-  logic                           load_rerr_r;
-  logic [ROWS-1:0]                load_left_r;
-  logic [ROWS-1:0]                load_got_r;
-  logic [ROWS-1:0]                bank_re_r;
-  logic [ROWS*DATA_W-1:0]         burst_r;
+  logic           [       ROWS-1:0]             bank_we;
+  logic           [       ROWS-1:0]             bank_re;
+  logic           [       ROWS-1:0]             bank_en;
+  logic           [       ROWS-1:0][DATA_W-1:0] bank_rdata;
+  logic                                         loading_r;
+  logic           [   HBM_ID_W-1:0]             load_tag_r;
+  gtm_spill_tag_t                               load_info_r;
+  logic                                         load_rerr_r;
+  logic           [       ROWS-1:0]             load_left_r;
+  logic           [       ROWS-1:0]             load_got_r;
+  logic           [       ROWS-1:0]             bank_re_r;
+  logic           [ROWS*DATA_W-1:0]             burst_r;
 
   always_comb begin
     for (int b = 0; b < ROWS; b++) begin
@@ -326,15 +331,15 @@ module gtm_spill_trk
 
   for (genvar b = 0; b < ROWS; b++) begin : g_bank
     gtm_ram_sp #(
-      .DEPTH (TAGS),
-      .WIDTH (DATA_W)
+        .DEPTH(TAGS),
+        .WIDTH(DATA_W)
     ) u_bank (
-      .i_clk   (i_clk),
-      .i_en    (bank_en[b]),
-      .i_we    (bank_we[b]),
-      .i_addr  (bank_we[b] ? land_tag_r : load_tag_r),
-      .i_wdata (land_data_r),
-      .o_rdata (bank_rdata[b])
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_we[b] ? land_tag_r : load_tag_r),
+        .i_wdata(land_data_r),
+        .o_rdata(bank_rdata[b])
     );
   end
 
@@ -385,34 +390,40 @@ module gtm_spill_trk
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rid_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    land_r |-> !complete_r[land_tag_r])
+  a_rid_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> !complete_r[land_tag_r])
   else $error("gtm_spill_trk: read data for a tag that is not outstanding");
-  a_rlast_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rlast_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     land_r |-> (land_last_r == (beat_r[land_tag_r] == 2'd3)))
   else $error("gtm_spill_trk: burst is not four beats");
-  a_issue_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_issue |-> o_tag_valid);
-  a_load_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_issue_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_tag_valid);
+  a_load_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load |-> (i_load_second ? o_second_ok[i_load_cls] : o_head_ready[i_load_cls]) && !loading_r);
-  a_done_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_done |-> count_r[i_done_cls] != '0);
-  a_recycle_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    recycle_push |-> recycle_ready);
+  a_done_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> count_r[i_done_cls] != '0);
+  a_recycle_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recycle_push |-> recycle_ready);
 
   // The copies follow the table
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_copy_checks
-    a_second_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_second_link :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(1) |-> second_r[c] == next_r[head_r[c]]);
-    a_third_link: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_third_link :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(2) |-> third_r[c] == next_r[second_r[c]]);
-    a_head_copy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_head_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] != '0 |-> head_slot_r[c].complete == complete_r[head_r[c]]
                            && head_slot_r[c].rerr == rerr_r[head_r[c]]
                            && head_slot_r[c].info == info_r[head_r[c]]
                            && (!head_slot_r[c].complete
                                || head_slot_r[c].hdr_ok == hdr_ok_r[head_r[c]]));
-    a_second_copy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_second_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(1) |-> second_slot_r[c].complete == complete_r[second_r[c]]
                                      && second_slot_r[c].rerr == rerr_r[second_r[c]]
                                      && second_slot_r[c].info == info_r[second_r[c]]

@@ -3,64 +3,64 @@ module gtm_spill_unpack
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
 (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // BURSTS FROM THE TRACKER
-  input  logic [NUM_CLASSES-1:0]                i_head_ready,
-  input  logic [NUM_CLASSES-1:0]                i_head_bad,
-  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_head_blk,
-  input  logic [NUM_CLASSES-1:0]                i_has_next,
-  input  logic [NUM_CLASSES-1:0]                i_next_wait,
-  input  logic [NUM_CLASSES-1:0]                i_next_map_valid,
-  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_next_map,
-  input  logic [NUM_CLASSES-1:0]                i_second_ok,
-  output logic                                  o_load,
-  output logic [CLASS_W-1:0]                    o_load_cls,
-  output logic                                  o_load_second,
-  input  logic                                  i_burst_valid,
-  input  logic [ROWS*DATA_W-1:0]                i_burst,
-  input  gtm_spill_tag_t                        i_burst_info,
-  input  logic                                  i_burst_rerr,
-  output logic                                  o_done,
-  output logic [CLASS_W-1:0]                    o_done_cls,
-  output logic [3:0]                            o_done_cells,
+    // BURSTS FROM THE TRACKER
+    input  logic           [NUM_CLASSES-1:0]            i_head_ready,
+    input  logic           [NUM_CLASSES-1:0]            i_head_bad,
+    input  logic           [NUM_CLASSES-1:0][BLK_W-1:0] i_head_blk,
+    input  logic           [NUM_CLASSES-1:0]            i_has_next,
+    input  logic           [NUM_CLASSES-1:0]            i_next_wait,
+    input  logic           [NUM_CLASSES-1:0]            i_next_map_valid,
+    input  logic           [NUM_CLASSES-1:0][MAP_W-1:0] i_next_map,
+    input  logic           [NUM_CLASSES-1:0]            i_second_ok,
+    output logic                                        o_load,
+    output logic           [    CLASS_W-1:0]            o_load_cls,
+    output logic                                        o_load_second,
+    input  logic                                        i_burst_valid,
+    input  logic           [ROWS*DATA_W-1:0]            i_burst,
+    input  gtm_spill_tag_t                              i_burst_info,
+    input  logic                                        i_burst_rerr,
+    output logic                                        o_done,
+    output logic           [    CLASS_W-1:0]            o_done_cls,
+    output logic           [            3:0]            o_done_cells,
 
-  // RECORD STARTS KEPT BY THE PACKER
-  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_wblk,
-  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_map,
-  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_prev_map,
-  input  logic [NUM_CLASSES-1:0]                i_bnd_live,   // reads stop at the epoch boundary
-  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_bnd_blk,
-  input  logic [NUM_CLASSES-1:0][MAP_W-1:0]     i_bnd_map,
+    // RECORD STARTS KEPT BY THE PACKER
+    input logic [NUM_CLASSES-1:0][BLK_W-1:0] i_wblk,
+    input logic [NUM_CLASSES-1:0][MAP_W-1:0] i_map,
+    input logic [NUM_CLASSES-1:0][MAP_W-1:0] i_prev_map,
+    input logic [NUM_CLASSES-1:0]            i_bnd_live,  // reads stop at the epoch boundary
+    input logic [NUM_CLASSES-1:0][BLK_W-1:0] i_bnd_blk,
+    input logic [NUM_CLASSES-1:0][MAP_W-1:0] i_bnd_map,
 
-  // FAILED WRITES
-  input  logic [FAIL_ENTRIES-1:0]               i_fail_valid,
-  input  logic [FAIL_ENTRIES-1:0][CLASS_W-1:0]  i_fail_cls,
-  input  logic [FAIL_ENTRIES-1:0][BLK_W-1:0]    i_fail_blk,
-  input  logic [FAIL_ENTRIES-1:0][LANE_W:0]     i_fail_end,
-  output logic [FAIL_ENTRIES-1:0]               o_fail_clear,
-  input  logic [NUM_CLASSES-1:0]                i_range_valid,
-  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_range_lo,
-  input  logic [NUM_CLASSES-1:0][BLK_W-1:0]     i_range_hi,
-  input  logic [NUM_CLASSES-1:0][LANE_W:0]      i_range_end,
-  output logic [NUM_CLASSES-1:0]                o_range_clear,
+    // FAILED WRITES
+    input  logic [FAIL_ENTRIES-1:0]              i_fail_valid,
+    input  logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] i_fail_cls,
+    input  logic [FAIL_ENTRIES-1:0][  BLK_W-1:0] i_fail_blk,
+    input  logic [FAIL_ENTRIES-1:0][   LANE_W:0] i_fail_end,
+    output logic [FAIL_ENTRIES-1:0]              o_fail_clear,
+    input  logic [ NUM_CLASSES-1:0]              i_range_valid,
+    input  logic [ NUM_CLASSES-1:0][  BLK_W-1:0] i_range_lo,
+    input  logic [ NUM_CLASSES-1:0][  BLK_W-1:0] i_range_hi,
+    input  logic [ NUM_CLASSES-1:0][   LANE_W:0] i_range_end,
+    output logic [ NUM_CLASSES-1:0]              o_range_clear,
 
-  // CELLS TO POOL B WRITER 1
-  output logic                                  o_cell_valid,
-  output gtm_beat_t                             o_cell,
-  input  logic                                  i_cell_ready,
+    // CELLS TO POOL B WRITER 1
+    output logic      o_cell_valid,
+    output gtm_beat_t o_cell,
+    input  logic      i_cell_ready,
 
-  // EVENTS
-  output logic                                  o_seg_free,
-  output logic [SEG_IDX_W-1:0]                  o_seg_free_idx,
-  output logic                                  o_skip_valid,   // lanes skipped, charge to return
-  output logic [CLASS_W-1:0]                    o_skip_cls,
-  output logic [LANE_W:0]                       o_skip_lanes,
-  output gtm_frame_evt_t                        o_hbm_err,
-  output gtm_frame_evt_t                        o_lost,         // one per run of skipped lanes
-  output logic [NUM_CLASSES-1:0]                o_open,
-  output logic                                  o_busy
+    // EVENTS
+    output logic                             o_seg_free,
+    output logic           [  SEG_IDX_W-1:0] o_seg_free_idx,
+    output logic                             o_skip_valid,    // lanes skipped, charge to return
+    output logic           [    CLASS_W-1:0] o_skip_cls,
+    output logic           [       LANE_W:0] o_skip_lanes,
+    output gtm_frame_evt_t                   o_hbm_err,
+    output gtm_frame_evt_t                   o_lost,          // one per run of skipped lanes
+    output logic           [NUM_CLASSES-1:0] o_open,
+    output logic                             o_busy
 );
 
   localparam int LANE_BITS = 64;
@@ -72,32 +72,31 @@ module gtm_spill_unpack
   // block of its class, which repeats them in its header, is still coming.
   // The starts of the last block before an epoch boundary come from the
   // packer, so such a block never waits for a read that follows the join.
-  logic [NUM_CLASSES-1:0]  map_kept;
-  logic [NUM_CLASSES-1:0]  map_local;
-  logic [NUM_CLASSES-1:0]  map_known;
-  logic [NUM_CLASSES-1:0]  can_wait;
-  logic [NUM_CLASSES-1:0]  eligible;
-  logic                    loading_r;
-  logic                    active_r;
-  logic [CLASS_W-1:0]      rr_r;
-  logic [CLASS_W-1:0]      pick;
-  logic                    pick_valid;
+  logic           [NUM_CLASSES-1:0] map_kept;
+  logic           [NUM_CLASSES-1:0] map_local;
+  logic           [NUM_CLASSES-1:0] map_known;
+  logic           [NUM_CLASSES-1:0] can_wait;
+  logic           [NUM_CLASSES-1:0] eligible;
+  logic                             loading_r;
+  logic                             active_r;
+  logic           [    CLASS_W-1:0] rr_r;
+  logic           [    CLASS_W-1:0] pick;
+  logic                             pick_valid;
 
   // While a burst is unpacked the next one is loaded. For the class being
   // unpacked that is the burst after its head, taken only when it is good.
-  logic               pending_r;
-  gtm_spill_tag_t     info;
-  logic [CLASS_W-1:0] cls;
+  logic                             pending_r;
+  gtm_spill_tag_t                   info;
+  logic           [    CLASS_W-1:0] cls;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      map_kept[c]  = i_bnd_live[c] && (i_bnd_blk[c] == i_head_blk[c]);
+      map_kept[c] = i_bnd_live[c] && (i_bnd_blk[c] == i_head_blk[c]);
       map_local[c] = (i_wblk[c] == i_head_blk[c]) || (i_wblk[c] == i_head_blk[c] + 1'b1)
                      || map_kept[c];
       map_known[c] = map_local[c] || i_next_map_valid[c];
-      can_wait[c]  = i_has_next[c] ? i_next_wait[c]
-                                   : ((i_wblk[c] - i_head_blk[c]) >= BLK_W'(2));
-      eligible[c]  = i_head_ready[c] && !(i_head_bad[c] && !map_known[c] && can_wait[c]);
+      can_wait[c] = i_has_next[c] ? i_next_wait[c] : ((i_wblk[c] - i_head_blk[c]) >= BLK_W'(2));
+      eligible[c] = i_head_ready[c] && !(i_head_bad[c] && !map_known[c] && can_wait[c]);
       if (active_r && cls == CLASS_W'(c)) begin
         eligible[c] = i_second_ok[c];
       end
@@ -105,7 +104,7 @@ module gtm_spill_unpack
     pick       = '0;
     pick_valid = 1'b0;
     for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
-      if (eligible[CLASS_W'(rr_r + CLASS_W'(k))]) begin
+      if (eligible[CLASS_W'(rr_r+CLASS_W'(k))]) begin
         pick       = CLASS_W'(rr_r + CLASS_W'(k));
         pick_valid = 1'b1;
       end
@@ -119,18 +118,18 @@ module gtm_spill_unpack
   // BLOCK CHECKS AT START
   // A loaded burst starts when the unpacker is idle, one cycle after the
   // previous burst, so the tracker's head has moved to it.
-  logic                     start;
-  gtm_spill_tag_t           new_info;
-  logic [CLASS_W-1:0]       new_cls;
-  logic [ROWS*DATA_W-1:0]   burst_r;
-  gtm_spill_blk_hdr_t       blk_hdr;
-  logic                     blk_good;
-  logic [FAIL_ENTRIES-1:0]  fail_hit;
-  logic                     range_hit;
-  logic [BLK_W-1:0]         range_from_lo;
-  logic [BLK_W-1:0]         range_to_hi;
-  logic                     load_map_valid;
-  logic [MAP_W-1:0]         load_map;
+  logic                                  start;
+  gtm_spill_tag_t                        new_info;
+  logic               [     CLASS_W-1:0] new_cls;
+  logic               [ ROWS*DATA_W-1:0] burst_r;
+  gtm_spill_blk_hdr_t                    blk_hdr;
+  logic                                  blk_good;
+  logic               [FAIL_ENTRIES-1:0] fail_hit;
+  logic                                  range_hit;
+  logic               [       BLK_W-1:0] range_from_lo;
+  logic               [       BLK_W-1:0] range_to_hi;
+  logic                                  load_map_valid;
+  logic               [       MAP_W-1:0] load_map;
 
   assign start    = (i_burst_valid || pending_r) && !active_r;
   assign new_info = i_burst_info;
@@ -152,8 +151,8 @@ module gtm_spill_unpack
   // Record starts of this block, from the next block's header or from the
   // packer. The packer's copy is taken when the load is requested, because
   // the packer may move two blocks on before the burst starts.
-  logic              cap_valid_r;
-  logic [MAP_W-1:0]  cap_map_r;
+  logic             cap_valid_r;
+  logic [MAP_W-1:0] cap_map_r;
 
   always_ff @(posedge i_clk) begin
     if (o_load) begin
@@ -181,24 +180,24 @@ module gtm_spill_unpack
   // Every lane is checked as a record header when the burst starts, so a step
   // only selects its lane's results. The fit against the start map matters
   // only in a bad block, whose starts are the map.
-  logic [LANES-1:0]                   new_good;
-  logic [LANES-1:0][REC_LANES_W-1:0]  new_pay;    // payload lanes of the record
-  logic [LANES-1:0]                   new_fits;
-  logic [LANES-1:0]                   new_starts;
-  logic [LANES-1:0]                   lane_good_r;
-  logic [LANES-1:0][REC_LANES_W-1:0]  lane_pay_r;
-  logic [LANES-1:0]                   lane_fits_r;
-  logic [LANES-1:0]                   new_err;
-  logic [LANES-1:0]                   lane_err_r;
-  logic [LANES-1:0]                   after_found;  // a known start lies past lane i
-  logic [LANES-1:0][LANE_W-1:0]       after_lane;   // the first one
-  logic [LANES-1:0]                   after_found_prev;
-  logic [LANES-1:0][LANE_W-1:0]       after_lane_prev;
+  logic [LANES-1:0]                  new_good;
+  logic [LANES-1:0][REC_LANES_W-1:0] new_pay;  // payload lanes of the record
+  logic [LANES-1:0]                  new_fits;
+  logic [LANES-1:0]                  new_starts;
+  logic [LANES-1:0]                  lane_good_r;
+  logic [LANES-1:0][REC_LANES_W-1:0] lane_pay_r;
+  logic [LANES-1:0]                  lane_fits_r;
+  logic [LANES-1:0]                  new_err;
+  logic [LANES-1:0]                  lane_err_r;
+  logic [LANES-1:0]                  after_found;  // a known start lies past lane i
+  logic [LANES-1:0][     LANE_W-1:0] after_lane;  // the first one
+  logic [LANES-1:0]                  after_found_prev;
+  logic [LANES-1:0][     LANE_W-1:0] after_lane_prev;
 
   // First known start past each lane, by doubling the span searched
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      after_found[i] = (i < LANES - 1) && new_starts[(i + 1) % LANES];
+      after_found[i] = (i < LANES - 1) && new_starts[(i+1)%LANES];
       after_lane[i]  = LANE_W'(i + 1);
     end
     for (int b = 0; b < LANE_W; b++) begin
@@ -206,8 +205,8 @@ module gtm_spill_unpack
       after_lane_prev  = after_lane;
       for (int i = 0; i < LANES; i++) begin
         if (!after_found_prev[i] && (i + (1 << b) < LANES)) begin
-          after_found[i] = after_found_prev[(i + (1 << b)) % LANES];
-          after_lane[i]  = after_lane_prev[(i + (1 << b)) % LANES];
+          after_found[i] = after_found_prev[(i+(1<<b))%LANES];
+          after_lane[i]  = after_lane_prev[(i+(1<<b))%LANES];
         end
       end
     end
@@ -223,15 +222,15 @@ module gtm_spill_unpack
         new_starts[i] = 1'b0;
       end
     end
-    new_good    = '0;
-    new_pay     = '0;
-    new_fits    = '0;
-    new_err     = '0;
+    new_good = '0;
+    new_pay  = '0;
+    new_fits = '0;
+    new_err  = '0;
     for (int i = 1; i < LANES; i++) begin
-      gtm_spill_rec_hdr_t   hdr;
+      gtm_spill_rec_hdr_t hdr;
       logic [REC_LANES_W:0] rec_end;
 
-      hdr        = i_burst[i*LANE_BITS+:LANE_BITS];
+      hdr         = i_burst[i*LANE_BITS+:LANE_BITS];
       new_good[i] = rec_hdr_ok(hdr, new_cls);
       new_pay[i]  = REC_LANES_W'((hdr.len + LEN_W'(7)) >> 3);
       new_err[i]  = hdr.err;
@@ -256,8 +255,8 @@ module gtm_spill_unpack
   end
 
   // Entries retire at the end of the burst, checked against the current block
-  logic [FAIL_ENTRIES-1:0]  cur_fail_hit;
-  logic [BLK_W-1:0]         cur_to_hi;
+  logic [FAIL_ENTRIES-1:0] cur_fail_hit;
+  logic [       BLK_W-1:0] cur_to_hi;
 
   always_comb begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
@@ -267,26 +266,26 @@ module gtm_spill_unpack
 
   assign cur_to_hi = i_range_hi[cls] - info.blk;
 
-  gtm_spill_tag_t       info_r;
-  logic                 bad_r;
-  logic                 map_valid_r;
-  logic [MAP_W-1:0]     map_r;
-  logic [LANE_W:0]      p_r;
-  logic [LANE_W-1:0]    first_r;
-  logic [3:0]           cells_r;
-  logic [LANE_W:0]      skip_r;
+  gtm_spill_tag_t info_r;
+  logic bad_r;
+  logic map_valid_r;
+  logic [MAP_W-1:0] map_r;
+  logic [LANE_W:0] p_r;
+  logic [LANE_W-1:0] first_r;
+  logic [3:0] cells_r;
+  logic [LANE_W:0] skip_r;
 
   // PER-CLASS PARSE STATE
-  logic [NUM_CLASSES-1:0][REC_LANES_W-1:0] rem_r;    // payload lanes left in the record
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]       left_r;   // frame bytes not yet in a cell
-  logic [NUM_CLASSES-1:0][LEN_W-1:0]       len_r;
-  logic [NUM_CLASSES-1:0][2:0]             fill_r;
-  logic [NUM_CLASSES-1:0]                  sof_r;
-  logic [NUM_CLASSES-1:0]                  err_r;
-  logic [NUM_CLASSES-1:0]                  lost_r;   // skipping to a known record start
-  logic [NUM_CLASSES-1:0]                  blind_r;  // record without a trusted header
-  logic [NUM_CLASSES-1:0]                  held_r;   // full cell of a blind record kept back
-  logic [DATA_W-1:0]                       cell_r[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0][REC_LANES_W-1:0] rem_r;  // payload lanes left in the record
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] left_r;  // frame bytes not yet in a cell
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] len_r;
+  logic [NUM_CLASSES-1:0][2:0] fill_r;
+  logic [NUM_CLASSES-1:0] sof_r;
+  logic [NUM_CLASSES-1:0] err_r;
+  logic [NUM_CLASSES-1:0] lost_r;  // skipping to a known record start
+  logic [NUM_CLASSES-1:0] blind_r;  // record without a trusted header
+  logic [NUM_CLASSES-1:0] held_r;  // full cell of a blind record kept back
+  logic [DATA_W-1:0] cell_r[NUM_CLASSES];
 
   assign info = info_r;
   assign cls  = info.cls;
@@ -294,9 +293,9 @@ module gtm_spill_unpack
   // KNOWN RECORD STARTS
   // A good block names only its first record start. A bad block with a map
   // names all of them. Lane i of the mask is lane i of the block.
-  logic [LANES:0]       starts;
-  logic [LANE_W:0]      p_start;     // first known start at or after p
-  logic                 p_start_found;
+  logic [ LANES:0] starts;
+  logic [LANE_W:0] p_start;  // first known start at or after p
+  logic            p_start_found;
 
   always_comb begin
     starts = '0;
@@ -320,45 +319,45 @@ module gtm_spill_unpack
   // ONE STEP OF THE CURRENT BURST
   // Only the length is taken in a step, the rest was checked at the start
   /* verilator lint_off UNUSEDSIGNAL */
-  gtm_spill_rec_hdr_t     rec_hdr;
+  gtm_spill_rec_hdr_t rec_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEN_W-1:0]       rec_len;
-  logic                   rec_good;
-  logic                   expect_hdr;
-  logic                   take_hdr;
-  logic                   take_blind;
-  logic                   lose;
-  logic                   blind_eff;
-  logic [LANE_W:0]        q;
-  logic [LANE_W:0]        q_start;       // first known start after the header lane
-  logic                   q_start_found;
+  logic [LEN_W-1:0] rec_len;
+  logic rec_good;
+  logic expect_hdr;
+  logic take_hdr;
+  logic take_blind;
+  logic lose;
+  logic blind_eff;
+  logic [LANE_W:0] q;
+  logic [LANE_W:0] q_start;  // first known start after the header lane
+  logic q_start_found;
   logic [REC_LANES_W-1:0] rem_eff;
-  logic [LEN_W-1:0]       left_eff;
-  logic                   err_eff;
-  logic [LANE_W:0]        limit;
-  logic [3:0]             n;
+  logic [LEN_W-1:0] left_eff;
+  logic err_eff;
+  logic [LANE_W:0] limit;
+  logic [3:0] n;
   logic [ROW_LANES-1:0][LANE_BITS-1:0] lanes;
-  logic [DATA_W-1:0]      cell_new;
-  logic                   emit;
-  logic                   eof;
-  logic                   out_ready;
-  logic                   step;
-  logic [LANE_W:0]        p_next;
-  logic [LANE_W:0]        skip_n;
-  logic                   burst_done;
+  logic [DATA_W-1:0] cell_new;
+  logic emit;
+  logic eof;
+  logic out_ready;
+  logic step;
+  logic [LANE_W:0] p_next;
+  logic [LANE_W:0] skip_n;
+  logic burst_done;
 
-  logic [LANE_W-1:0]      p_lane;
-  logic                   at_start;    // p is a known record start
+  logic [LANE_W-1:0] p_lane;
+  logic at_start;  // p is a known record start
 
-  assign p_lane     = p_r[LANE_W-1:0];
-  assign rec_hdr    = burst_r[p_lane*LANE_BITS+:LANE_BITS];
-  assign rec_len    = rec_hdr.len;
-  assign rec_good   = lane_good_r[p_lane];
-  assign at_start   = starts[{1'b0, p_lane}];
+  assign p_lane   = p_r[LANE_W-1:0];
+  assign rec_hdr  = burst_r[p_lane*LANE_BITS+:LANE_BITS];
+  assign rec_len  = rec_hdr.len;
+  assign rec_good = lane_good_r[p_lane];
+  assign at_start = starts[{1'b0, p_lane}];
 
   // Next known start after the current lane
-  logic [LANE_W:0]        s1;
-  logic                   s1_found;
+  logic [LANE_W:0] s1;
+  logic            s1_found;
 
   always_comb begin
     s1       = info.stop;
@@ -377,11 +376,11 @@ module gtm_spill_unpack
   assign take_hdr   = expect_hdr && rec_good
                       && (!bad_r || (map_valid_r && at_start && lane_fits_r[p_lane]));
   assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && at_start;
-  assign lose       = expect_hdr && !take_hdr && !take_blind;
-  assign blind_eff  = blind_r[cls] || take_blind;
+  assign lose = expect_hdr && !take_hdr && !take_blind;
+  assign blind_eff = blind_r[cls] || take_blind;
 
   // A blind record ends at the next known start after its header lane
-  assign q_start       = (take_hdr || take_blind) ? s1 : p_start;
+  assign q_start = (take_hdr || take_blind) ? s1 : p_start;
   assign q_start_found = (take_hdr || take_blind) ? s1_found : p_start_found;
 
   always_comb begin
@@ -390,7 +389,7 @@ module gtm_spill_unpack
     left_eff = take_hdr ? rec_len : left_r[cls];
     err_eff  = take_hdr ? lane_err_r[p_lane] : (err_r[cls] || take_blind);
     limit    = blind_eff ? q_start - q : info.stop - q;
-    n = 4'd8 - 4'(fill_r[cls]);
+    n        = 4'd8 - 4'(fill_r[cls]);
     if (!blind_eff && ({1'b0, rem_eff} < 12'(n))) begin
       n = 4'(rem_eff);
     end
@@ -404,9 +403,9 @@ module gtm_spill_unpack
 
   // Lanes are rotated from registers, one lane further when a header is
   // taken. The rotation is a log shifter, of which only the lanes used are kept.
-  logic [LANE_W-1:0]                     rotate;
-  logic [LANES-1:0][LANE_BITS-1:0]       rotated;
-  logic [LANES-1:0][LANE_BITS-1:0]       rotated_prev;
+  logic [LANE_W-1:0]                rotate;
+  logic [ LANES-1:0][LANE_BITS-1:0] rotated;
+  logic [ LANES-1:0][LANE_BITS-1:0] rotated_prev;
 
   always_comb begin
     rotate  = p_lane - LANE_W'(fill_r[cls]);
@@ -415,7 +414,7 @@ module gtm_spill_unpack
       rotated_prev = rotated;
       for (int k = 0; k < LANES; k++) begin
         if (rotate[b]) begin
-          rotated[k] = rotated_prev[(k + (1 << b)) % LANES];
+          rotated[k] = rotated_prev[(k+(1<<b))%LANES];
         end
       end
     end
@@ -444,12 +443,11 @@ module gtm_spill_unpack
   logic defer;
 
   assign held_emit = held_r[cls] && !lost_r[cls];
-  assign held_eof  = held_emit && at_start;
+  assign held_eof = held_emit && at_start;
   assign defer     = blind_eff && !eof && (4'(fill_r[cls]) + n == 4'd8)
                      && (q + (LANE_W + 1)'(n) == info.stop);
-  assign emit      = held_emit
-                     || (!defer && (eof || ((n != '0) && (4'(fill_r[cls]) + n == 4'd8))));
-  assign step      = active_r && (!emit || out_ready);
+  assign emit = held_emit || (!defer && (eof || ((n != '0) && (4'(fill_r[cls]) + n == 4'd8))));
+  assign step = active_r && (!emit || out_ready);
 
   always_comb begin
     skip_n = '0;
@@ -470,14 +468,14 @@ module gtm_spill_unpack
   gtm_beat_t out_beat;
 
   always_comb begin
-    out_beat        = '0;
-    out_beat.sof    = take_hdr || take_blind || sof_r[cls];
-    out_beat.eof    = eof;
-    out_beat.cls    = cls;
+    out_beat = '0;
+    out_beat.sof = take_hdr || take_blind || sof_r[cls];
+    out_beat.eof = eof;
+    out_beat.cls = cls;
     out_beat.nbytes = blind_eff ? NBYTES_W'({(4'(fill_r[cls]) + n), 3'b000} - 7'd1)
                                 : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
-    out_beat.err    = eof && (err_eff || bad_r);
-    out_beat.data   = cell_new;
+    out_beat.err = eof && (err_eff || bad_r);
+    out_beat.data = cell_new;
     if (!eof) begin
       out_beat.nbytes = '1;
     end
@@ -589,15 +587,15 @@ module gtm_spill_unpack
   end
 
   // Burst completion
-  assign o_done         = burst_done;
-  assign o_done_cls     = cls;
-  assign o_done_cells   = cells_r + 4'(emit);
+  assign o_done = burst_done;
+  assign o_done_cls = cls;
+  assign o_done_cells = cells_r + 4'(emit);
   assign o_seg_free     = burst_done && (info.stop == (LANE_W + 1)'(LANES))
                           && (info.blk[BLK_IN_SEG_W-1:0] == '1);
   assign o_seg_free_idx = info.seg;
   // Lost records are counted once per run of skipped lanes, when it ends
   logic [NUM_CLASSES-1:0][LEN_W-1:0] run_bytes_r;
-  logic [LEN_W:0]                    run_bytes;
+  logic [        LEN_W:0]            run_bytes;
   logic                              run_end;
 
   assign run_bytes = {1'b0, run_bytes_r[cls]} + (LEN_W + 1)'({skip_n, 3'b000});
@@ -622,25 +620,25 @@ module gtm_spill_unpack
     o_lost.bytes = run_bytes[LEN_W] ? '1 : run_bytes[LEN_W-1:0];
   end
 
-  assign o_skip_valid   = burst_done && (skip_r + skip_n != '0);
-  assign o_skip_cls     = cls;
-  assign o_skip_lanes   = skip_r + skip_n;
+  assign o_skip_valid = burst_done && (skip_r + skip_n != '0);
+  assign o_skip_cls   = cls;
+  assign o_skip_lanes = skip_r + skip_n;
 
   // An entry is retired once a read has covered every lane its write committed
   always_comb begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
       o_fail_clear[e] = burst_done && cur_fail_hit[e] && (info.stop >= i_fail_end[e]);
     end
-    o_range_clear      = '0;
+    o_range_clear = '0;
     o_range_clear[cls] = burst_done && i_range_valid[cls]
                          && (cur_to_hi[BLK_W-1]
                              || ((cur_to_hi == '0) && (info.stop >= i_range_end[cls])));
   end
 
   always_comb begin
-    o_hbm_err       = '0;
+    o_hbm_err = '0;
     o_hbm_err.valid = step && emit && out_beat.eof && out_beat.err;
-    o_hbm_err.cls   = cls;
+    o_hbm_err.cls = cls;
     o_hbm_err.bytes = take_hdr ? rec_len
                                : (blind_eff ? len_r[cls] + LEN_W'({n, 3'b000}) : len_r[cls]);
   end
@@ -649,7 +647,7 @@ module gtm_spill_unpack
   logic                                  out_push_ready;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [OUT_CNT_W-1:0]                  out_count;
+  logic [  OUT_CNT_W-1:0]                out_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0][OUT_CNT_W-1:0] queued_r;
   logic                                  out_pop;
@@ -657,18 +655,18 @@ module gtm_spill_unpack
   assign out_ready = out_push_ready;
 
   gtm_fifo #(
-    .WIDTH ($bits(gtm_beat_t)),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH($bits(gtm_beat_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (step && emit),
-    .o_push_ready (out_push_ready),
-    .i_push_data  (out_beat),
-    .o_pop_valid  (o_cell_valid),
-    .i_pop_ready  (i_cell_ready),
-    .o_pop_data   (o_cell),
-    .o_count      (out_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(step && emit),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_beat),
+      .o_pop_valid (o_cell_valid),
+      .i_pop_ready (i_cell_ready),
+      .o_pop_data  (o_cell),
+      .o_count     (out_count)
   );
 
   assign out_pop = o_cell_valid && i_cell_ready;
@@ -694,27 +692,35 @@ module gtm_spill_unpack
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_cells_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cells_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> o_done_cells <= 4'(BLOCK_CELLS))
   else $error("gtm_spill_unpack: block completed more cells than reserved");
-  a_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> (p_r >= {1'b0, info.start}) && (p_r < info.stop));
-  a_blind_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_blind_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     blind_r[cls] |-> len_r[cls] <= LEN_W'(MAX_FRAME_BYTES + 7))
   else $error("gtm_spill_unpack: record without header runs past a maximum frame");
-  a_blind_progress: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_blind_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r && blind_r[cls] && !lost_r[cls] && !held_r[cls] |-> (q_start != q) || (fill_r[cls] != '0))
   else $error("gtm_spill_unpack: empty record between two known starts");
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_wait_check
     logic [BLK_W-1:0] to_bnd;
     assign to_bnd = i_bnd_blk[c] - i_head_blk[c];
-    a_wait_before_bnd: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_wait_before_bnd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_ready[c] && i_head_bad[c] && !map_known[c] && can_wait[c] && i_bnd_live[c]
       |-> (to_bnd != '0) && !to_bnd[BLK_W-1])
     else $error("gtm_spill_unpack: class %0d bad block waits for a read after the join", c);
   end
-  a_cell_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(o_cell));
+  a_cell_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
+      o_cell
+  ));
 `endif
 
 endmodule

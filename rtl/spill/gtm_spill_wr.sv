@@ -3,48 +3,48 @@ module gtm_spill_wr
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic [HBM_ADDR_W-1:0]                  i_hbm_base,
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [HBM_ADDR_W-1:0] i_hbm_base,
 
-  // BLOCKS FROM THE PACKER
-  input  logic                                   i_emit_valid,
-  input  gtm_spill_emit_t                        i_emit,
-  output logic                                   o_emit_ready,
-  output logic                                   o_row_read_valid,
-  output logic [CLASS_W-1:0]                     o_row_read_cls,
-  output logic [1:0]                             o_row_read_row,
-  output logic                                   o_bs_re,
-  output logic [CLASS_W+1:0]                     o_bs_raddr,
-  input  logic [DATA_W-1:0]                      i_bs_rdata,
+    // BLOCKS FROM THE PACKER
+    input  logic                          i_emit_valid,
+    input  gtm_spill_emit_t               i_emit,
+    output logic                          o_emit_ready,
+    output logic                          o_row_read_valid,
+    output logic            [CLASS_W-1:0] o_row_read_cls,
+    output logic            [        1:0] o_row_read_row,
+    output logic                          o_bs_re,
+    output logic            [CLASS_W+1:0] o_bs_raddr,
+    input  logic            [ DATA_W-1:0] i_bs_rdata,
 
-  // AXI4 WRITE CHANNELS
-  output logic                                   o_awvalid,
-  input  logic                                   i_awready,
-  output logic [HBM_ADDR_W-1:0]                  o_awaddr,
-  output logic                                   o_wvalid,
-  input  logic                                   i_wready,
-  output logic [DATA_W-1:0]                      o_wdata,
-  output logic                                   o_wlast,
-  input  logic                                   i_bvalid,
-  output logic                                   o_bready,
-  input  logic [1:0]                             i_bresp,
+    // AXI4 WRITE CHANNELS
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+    output logic [HBM_ADDR_W-1:0] o_awaddr,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
+    output logic [    DATA_W-1:0] o_wdata,
+    output logic                  o_wlast,
+    input  logic                  i_bvalid,
+    output logic                  o_bready,
+    input  logic [           1:0] i_bresp,
 
-  // COMMIT AND FAILED WRITES
-  output gtm_spill_pos_t [NUM_CLASSES-1:0]       o_commit,
-  output logic [NUM_CLASSES-1:0]                 o_inflight,
-  output logic [FAIL_ENTRIES-1:0]                o_fail_valid,
-  output logic [FAIL_ENTRIES-1:0][CLASS_W-1:0]   o_fail_cls,
-  output logic [FAIL_ENTRIES-1:0][BLK_W-1:0]     o_fail_blk,
-  output logic [FAIL_ENTRIES-1:0][LANE_W:0]      o_fail_end,  // committed lanes of the failed write
-  input  logic [FAIL_ENTRIES-1:0]                i_fail_clear,
-  output logic [NUM_CLASSES-1:0]                 o_range_valid,  // failures past the list
-  output logic [NUM_CLASSES-1:0][BLK_W-1:0]      o_range_lo,
-  output logic [NUM_CLASSES-1:0][BLK_W-1:0]      o_range_hi,
-  output logic [NUM_CLASSES-1:0][LANE_W:0]       o_range_end,
-  input  logic [NUM_CLASSES-1:0]                 i_range_clear,
-  output logic                                   o_wr_err,
-  output logic                                   o_busy
+    // COMMIT AND FAILED WRITES
+    output gtm_spill_pos_t [NUM_CLASSES-1:0] o_commit,
+    output logic [NUM_CLASSES-1:0] o_inflight,
+    output logic [FAIL_ENTRIES-1:0] o_fail_valid,
+    output logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] o_fail_cls,
+    output logic [FAIL_ENTRIES-1:0][BLK_W-1:0] o_fail_blk,
+    output logic [FAIL_ENTRIES-1:0][LANE_W:0] o_fail_end,  // committed lanes of the failed write
+    input logic [FAIL_ENTRIES-1:0] i_fail_clear,
+    output logic [NUM_CLASSES-1:0] o_range_valid,  // failures past the list
+    output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_range_lo,
+    output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_range_hi,
+    output logic [NUM_CLASSES-1:0][LANE_W:0] o_range_end,
+    input logic [NUM_CLASSES-1:0] i_range_clear,
+    output logic o_wr_err,
+    output logic o_busy
 );
 
   localparam int REQ_DEPTH = 4;
@@ -54,52 +54,52 @@ module gtm_spill_wr
   localparam int PEND_W = 6;
 
   // REQUEST QUEUE
-  logic             req_valid;
-  gtm_spill_emit_t  req;
-  logic             req_pop;
+  logic                  req_valid;
+  gtm_spill_emit_t       req;
+  logic                  req_pop;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0]       req_count;
+  logic            [2:0] req_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gtm_fifo #(
-    .WIDTH (EMIT_W),
-    .DEPTH (REQ_DEPTH)
+      .WIDTH(EMIT_W),
+      .DEPTH(REQ_DEPTH)
   ) u_req (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (i_emit_valid),
-    .o_push_ready (o_emit_ready),
-    .i_push_data  (i_emit),
-    .o_pop_valid  (req_valid),
-    .i_pop_ready  (req_pop),
-    .o_pop_data   (req),
-    .o_count      (req_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_emit_valid),
+      .o_push_ready(o_emit_ready),
+      .i_push_data (i_emit),
+      .o_pop_valid (req_valid),
+      .i_pop_ready (req_pop),
+      .o_pop_data  (req),
+      .o_count     (req_count)
   );
 
   // BLOCK READ
   // A block is read only when its four beats fit the W queue, so its rows are
   // read on four consecutive cycles and the packer can never overtake them.
-  logic                 reading_r;
-  logic [1:0]           row_r;
-  logic [CLASS_W-1:0]   cur_cls_r;
-  logic                 rd_valid_r;
-  logic [1:0]           rd_row_r;
-  gtm_spill_blk_hdr_t   rd_header_r;
-  logic [3:0]           w_count;
-  logic                 w_push_ready;
-  logic                 aw_push_ready;
-  logic                 b_push_ready;
-  logic                 start;
+  logic                                reading_r;
+  logic               [           1:0] row_r;
+  logic               [   CLASS_W-1:0] cur_cls_r;
+  logic                                rd_valid_r;
+  logic               [           1:0] rd_row_r;
+  gtm_spill_blk_hdr_t                  rd_header_r;
+  logic               [           3:0] w_count;
+  logic                                w_push_ready;
+  logic                                aw_push_ready;
+  logic                                b_push_ready;
+  logic                                start;
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]           aw_count;
+  logic               [           1:0] aw_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // Fill level of a FIFO sized so that it is never needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [5:0]           b_count;
+  logic               [           5:0] b_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HBM_ADDR_W-1:0] req_addr;
+  logic               [HBM_ADDR_W-1:0] req_addr;
 
   assign start   = req_valid && !reading_r && (32'(w_count) + 32'(rd_valid_r) <= W_DEPTH - 4)
                    && aw_push_ready && b_push_ready;
@@ -145,25 +145,26 @@ module gtm_spill_wr
   logic [DATA_W-1:0] w_data_in;
   logic              w_valid;
   logic              w_pop;
-  logic [1:0]        w_beat_r;
+  logic [       1:0] w_beat_r;
 
-  assign w_data_in = (rd_row_r == 2'd0) ? {i_bs_rdata[DATA_W-1:$bits(gtm_spill_blk_hdr_t)], rd_header_r}
-                                        : i_bs_rdata;
+  assign w_data_in = (rd_row_r == 2'd0) ? {i_bs_rdata[DATA_W-1:$bits(
+      gtm_spill_blk_hdr_t
+  )], rd_header_r} : i_bs_rdata;
 
   gtm_fifo #(
-    .WIDTH      (DATA_W),
-    .DEPTH      (W_DEPTH),
-    .NEVER_FULL (1'b1)
+      .WIDTH     (DATA_W),
+      .DEPTH     (W_DEPTH),
+      .NEVER_FULL(1'b1)
   ) u_w (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (rd_valid_r),
-    .o_push_ready (w_push_ready),
-    .i_push_data  (w_data_in),
-    .o_pop_valid  (w_valid),
-    .i_pop_ready  (w_pop),
-    .o_pop_data   (o_wdata),
-    .o_count      (w_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(rd_valid_r),
+      .o_push_ready(w_push_ready),
+      .i_push_data (w_data_in),
+      .o_pop_valid (w_valid),
+      .i_pop_ready (w_pop),
+      .o_pop_data  (o_wdata),
+      .o_count     (w_count)
   );
 
   assign o_wvalid = w_valid;
@@ -182,18 +183,18 @@ module gtm_spill_wr
   logic aw_pop;
 
   gtm_fifo #(
-    .WIDTH (HBM_ADDR_W),
-    .DEPTH (2)
+      .WIDTH(HBM_ADDR_W),
+      .DEPTH(2)
   ) u_aw (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (start),
-    .o_push_ready (aw_push_ready),
-    .i_push_data  (req_addr),
-    .o_pop_valid  (o_awvalid),
-    .i_pop_ready  (aw_pop),
-    .o_pop_data   (o_awaddr),
-    .o_count      (aw_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(start),
+      .o_push_ready(aw_push_ready),
+      .i_push_data (req_addr),
+      .o_pop_valid (o_awvalid),
+      .i_pop_ready (aw_pop),
+      .o_pop_data  (o_awaddr),
+      .o_count     (aw_count)
   );
 
   assign aw_pop = o_awvalid && i_awready;
@@ -201,34 +202,34 @@ module gtm_spill_wr
   // RESPONSES IN ORDER
   localparam int B_W = CLASS_W + BLK_W + $bits(gtm_spill_pos_t);
 
-  logic                    b_valid;
-  logic [B_W-1:0]          b_data;
-  logic [CLASS_W-1:0]      b_cls;
-  logic [BLK_W-1:0]        b_blk;
-  gtm_spill_pos_t          b_commit;
-  logic                    b_done;
-  logic                    b_err;
-  logic                    fail_full;
+  logic                         b_valid;
+  logic           [    B_W-1:0] b_data;
+  logic           [CLASS_W-1:0] b_cls;
+  logic           [  BLK_W-1:0] b_blk;
+  gtm_spill_pos_t               b_commit;
+  logic                         b_done;
+  logic                         b_err;
+  logic                         fail_full;
 
   gtm_fifo #(
-    .WIDTH (B_W),
-    .DEPTH (B_DEPTH)
+      .WIDTH(B_W),
+      .DEPTH(B_DEPTH)
   ) u_b (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (start),
-    .o_push_ready (b_push_ready),
-    .i_push_data  ({req.cls, req.blk, req.commit}),
-    .o_pop_valid  (b_valid),
-    .i_pop_ready  (b_done),
-    .o_pop_data   (b_data),
-    .o_count      (b_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(start),
+      .o_push_ready(b_push_ready),
+      .i_push_data ({req.cls, req.blk, req.commit}),
+      .o_pop_valid (b_valid),
+      .i_pop_ready (b_done),
+      .o_pop_data  (b_data),
+      .o_count     (b_count)
   );
 
   assign {b_cls, b_blk, b_commit} = b_data;
   assign o_bready = 1'b1;
-  assign b_done   = i_bvalid && o_bready;
-  assign b_err    = b_done && (i_bresp == 2'b10 || i_bresp == 2'b11);  // SLVERR, DECERR
+  assign b_done = i_bvalid && o_bready;
+  assign b_err = b_done && (i_bresp == 2'b10 || i_bresp == 2'b11);  // SLVERR, DECERR
 
   // COMMIT
   gtm_spill_pos_t [NUM_CLASSES-1:0]    commit_r;
@@ -262,8 +263,8 @@ module gtm_spill_wr
   // FAILED-WRITE LIST
   logic [FAIL_ENTRIES-1:0]              fail_valid_r;
   logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] fail_cls_r;
-  logic [FAIL_ENTRIES-1:0][BLK_W-1:0]   fail_blk_r;
-  logic [FAIL_ENTRIES-1:0][LANE_W:0]    fail_end_r;
+  logic [FAIL_ENTRIES-1:0][  BLK_W-1:0] fail_blk_r;
+  logic [FAIL_ENTRIES-1:0][   LANE_W:0] fail_end_r;
   logic [FAIL_ENTRIES-1:0]              fail_free;
   logic [FAIL_ENTRIES-1:0]              fail_pick;
 
@@ -282,11 +283,11 @@ module gtm_spill_wr
   // Failures that find the list full widen a per-class block range instead.
   // Stalling the responses could deadlock, because an entry retires only when
   // a later commit lets refill read past its block.
-  logic [NUM_CLASSES-1:0]               range_valid_r;
-  logic [NUM_CLASSES-1:0][BLK_W-1:0]    range_lo_r;
-  logic [NUM_CLASSES-1:0][BLK_W-1:0]    range_hi_r;
-  logic [NUM_CLASSES-1:0][LANE_W:0]     range_end_r;
-  logic                                 range_add;
+  logic [NUM_CLASSES-1:0]            range_valid_r;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] range_lo_r;
+  logic [NUM_CLASSES-1:0][BLK_W-1:0] range_hi_r;
+  logic [NUM_CLASSES-1:0][ LANE_W:0] range_end_r;
+  logic                              range_add;
 
   assign range_add = b_err && fail_full;
 
@@ -335,15 +336,23 @@ module gtm_spill_wr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_w_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_valid_r |-> w_push_ready);
-  a_b_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bvalid |-> b_valid)
+  a_w_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> w_push_ready);
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> b_valid)
   else $error("gtm_spill_wr: write response without a write");
-  a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr));
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wlast));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wlast
+  ));
 `endif
 
 endmodule
