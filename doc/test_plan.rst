@@ -702,3 +702,49 @@ list.
 - No top-level test reaches 64 outstanding HBM reads (``cp_reads_max``) or
   drops a frame for want of a segment (``cp_seg_drop``). The spill bench
   drops frames in ``seg_exhaust``.
+
+Counter wrap and latched reads
+------------------------------
+
+APB can only clear a counter, so these tests preset counters through the
+simulation model of the counter register file. A preset first writes the
+counter over APB, which sets its live bit with a zero word, and then replaces
+the word of slot ``8k + c`` once the write has left the fold pipeline. The
+kind index ``k`` follows the counter implementation table of the register
+map, and the register file's storage array is the bench's only reference into
+the counter store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and expectation
+     - Covers
+   * - ``counter_wrap``
+     - Twelve counters of class 1 (local to span) and class 2 (span to local)
+       are preset 1 to 5,000 events below 2^32, 2^64 or a carry into the high
+       word: receive and transmit frames and bytes, and the accepted frames
+       and bytes of both admission units. Twelve frames of 1,000 bytes then
+       go each way. Each counter must equal its preset plus the model's count
+       modulo 2^64, and the test fails if a count does not reach its wrap
+     - Counter wrap at 2^32 and 2^64
+   * - ``counter_tear``
+     - ``LOCAL_RX_BYTES[3]`` is preset to 0x1_FFFF_F000. After a low-word
+       read, 4,000 more bytes wrap the low word and another counter is
+       cleared, and two high-word reads must still return 1. Then twelve
+       rounds preset ``LOCAL_RX_BYTES[5]`` 15,300 bytes below n x 2^32 while
+       32 frames of 1,000 bytes arrive at line rate, with 20 to 80 cycles
+       between the low and the high read of each pair. Every pair must hold
+       the bytes of every frame whose ``tlast`` came at least 12 cycles
+       before the low read's first access cycle and none after it, and at
+       least one pair must see the low word wrap between its two reads
+     - Tear-free 64-bit reads
+   * - ``counter_clear_cases``
+     - A high-word read returns the current high word with no low-word read
+       since reset, after a low-word read of another counter, and after the
+       counter was cleared through its high word, through its low word with
+       no strobe or by ``CNT_CLEAR.all``. A clear of another counter keeps
+       the latched bits even with the word changed under them. A write of all
+       ones with one strobe clears, ``CNT_CLEAR.all`` clears three preset
+       counters, and counting starts from zero after it
+     - Reading and clearing counters

@@ -43,7 +43,10 @@ module gtm_link_partner
   int          xoff_frames[NUM_PRIOS];
   int          xon_frames[NUM_PRIOS];
   longint      longest_xoff = 0;        // cycles of the longest continuous XOFF seen
+  int          longest_xoff_prio = -1;
+  longint      longest_xoff_start = -1;
   longint      xoff_since[NUM_PRIOS];
+  pfc_sent_t   pfc_sent[$];             // PFC frames this partner queued, with their cycle
 
   // STATE
   gtm_frame    gen_q[NUM_PRIOS+1][$];  // per priority, then untagged
@@ -115,10 +118,12 @@ module gtm_link_partner
       return;
     end
     ctl_q.push_back(pfc_ref[key].copy());
+    pfc_sent.push_back('{cycle: now, enable: enable, times: times});
   endfunction
 
+  // A frame whose tlast was just taken stays pending until the model has it
   function automatic int pending();
-    int count = ctl_q.size() + u_src.q.size();
+    int count = ctl_q.size() + u_src.q.size() + u_src.sent_q.size();
     for (int p = 0; p <= NUM_PRIOS; p++) count += gen_q[p].size();
     if (u_src.current != null) count++;
     return count;
@@ -144,7 +149,11 @@ module gtm_link_partner
 
   // PFC FROM THE BLOCK
   function automatic void end_xoff(int prio);
-    if (xoff_since[prio] >= 0 && now - xoff_since[prio] > longest_xoff) longest_xoff = now - xoff_since[prio];
+    if (xoff_since[prio] >= 0 && now - xoff_since[prio] > longest_xoff) begin
+      longest_xoff       = now - xoff_since[prio];
+      longest_xoff_prio  = prio;
+      longest_xoff_start = xoff_since[prio];
+    end
     xoff_since[prio] = -1;
   endfunction
 
@@ -154,6 +163,19 @@ module gtm_link_partner
     for (int p = 0; p < NUM_PRIOS; p++)
       if (xoff_since[p] >= 0 && now - xoff_since[p] > longest) longest = now - xoff_since[p];
     return longest;
+  endfunction
+
+  // Priority and first cycle of that XOFF
+  function automatic void longest_xoff_at(output int prio, output longint start);
+    longint longest = longest_xoff;
+    prio  = longest_xoff_prio;
+    start = longest_xoff_start;
+    for (int p = 0; p < NUM_PRIOS; p++)
+      if (xoff_since[p] >= 0 && now - xoff_since[p] > longest) begin
+        longest = now - xoff_since[p];
+        prio    = p;
+        start   = xoff_since[p];
+      end
   endfunction
 
   function automatic void apply_pfc(gtm_frame f);

@@ -189,6 +189,12 @@ package gtm_tb_pkg;
     bit               reserved_zero;
   } pfc_fields_t;
 
+  typedef struct {
+    longint           cycle;
+    logic [7:0]       enable;
+    logic [7:0][15:0] times;
+  } pfc_sent_t;
+
   function automatic gtm_frame make_pfc(logic [47:0] src, logic [7:0] enable,
                                         logic [7:0][15:0] times);
     gtm_frame f = new();

@@ -358,6 +358,52 @@
              u_local.u_src.gbps(), u_span.u_src.gbps());
   endfunction
 
+  // The far extender's pauses behind the longest XOFF that the local switch
+  // received. A pause is taken to reach span RX one fiber delay after it was
+  // queued, and pauses of the class that overlap are merged into one run.
+  function automatic void print_xoff_cause();
+    int     prio;
+    longint start;
+    longint length = u_local.longest_xoff_now();
+    longint run_start = -1;
+    longint run_end = -1;
+    int     run_frames = 0;
+    int     run_quanta = 0;
+    longint best_length = 0;
+    int     best_frames = 0;
+    int     best_quanta = 0;
+    real    quantum = quantum_cycles(u_span.rate);
+    u_local.longest_xoff_at(prio, start);
+    if (length == 0 || prio < 0) begin
+      $display("longest XOFF to the local switch: none");
+      return;
+    end
+    foreach (u_span.pfc_sent[i]) begin
+      pfc_sent_t sent = u_span.pfc_sent[i];
+      longint    arrive = sent.cycle + u_span.delay_cycles;
+      longint    pause_end;
+      if (!sent.enable[prio]) continue;
+      pause_end = arrive + longint'(real'(sent.times[prio]) * quantum);
+      if (run_start >= 0 && arrive <= run_end) begin
+        run_end = (sent.times[prio] == 0) ? arrive : ((pause_end > run_end) ? pause_end : run_end);
+        if (sent.times[prio] != 0) run_frames++;
+        if (int'(sent.times[prio]) > run_quanta) run_quanta = int'(sent.times[prio]);
+      end else if (sent.times[prio] != 0) begin
+        run_start  = arrive;
+        run_end    = pause_end;
+        run_frames = 1;
+        run_quanta = int'(sent.times[prio]);
+      end
+      if (run_start >= 0 && run_start <= start + length && run_end >= start && run_end - run_start > best_length) begin
+        best_length = run_end - run_start;
+        best_frames = run_frames;
+        best_quanta = run_quanta;
+      end
+    end
+    $display("longest XOFF to the local switch: class %0d, %0d cycles from cycle %0d; far extender pause of the class over it: %0d cycles at span RX, %0d PFC frames of up to %0d quanta",
+             prio, length, start, best_length, best_frames, best_quanta);
+  endfunction
+
   task automatic report();
     if (error_count == 0 && model.tx_data[0] + model.tx_data[1] + model.tx_pfc[0]
         + model.tx_pfc[1] == 0 && test_name != "registers" && test_name != "apb_back_to_back")
@@ -368,6 +414,7 @@
              model.total_lossy_drops(1));
     $display("longest XOFF received: local switch %0d cycles, far extender %0d cycles", u_local.longest_xoff_now(),
              u_span.longest_xoff_now());
+    print_xoff_cause();
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, error_count);
     $finish;

@@ -283,6 +283,7 @@ module tb_top;
   `include "tb_span_tests.svh"
   `include "tb_handover_tests.svh"
   `include "tb_handover_cases.svh"
+  `include "tb_counter_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -312,6 +313,7 @@ module tb_top;
     foreach (span_test_names[i]) if (span_test_names[i] == test_name) known = 1'b1;
     foreach (handover_test_names[i]) if (handover_test_names[i] == test_name) known = 1'b1;
     foreach (handover_case_tests[i]) if (handover_case_tests[i] == test_name) known = 1'b1;
+    foreach (counter_test_names[i]) if (counter_test_names[i] == test_name) known = 1'b1;
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $finish;
