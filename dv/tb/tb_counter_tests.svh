@@ -40,11 +40,13 @@
   endtask
 
   // Sets a counter word through the simulation model of the counter register
-  // file, because APB can only clear a counter. The slot must be quiet, with
-  // no event and no fold in flight.
+  // file, because APB can only clear a counter. The counter store's own
+  // checking copy of the slot is set too, or its write check fails at the next
+  // fold. The slot must be quiet, with no event and no fold in flight.
   task automatic poke_counter(logic [15:0] addr, longint value);
     @(posedge clk);
     dut.u_regs.u_cnt.u_rf.mem[counter_slot(addr)] = 64'(value);
+    dut.u_regs.u_cnt.model_r[counter_slot(addr)] = 64'(value);
   endtask
 
   // Clear first, which sets the live bit with a zero word, and replace the
