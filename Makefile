@@ -164,8 +164,11 @@ formal:
 
 # LONG TOP-LEVEL RUNS (outside CI)
 .PHONY: test-top-long
+# Runs of millions of cycles take over an hour of wall time each on a loaded
+# machine, so the wall-clock limit is raised here; each test keeps its own
+# cycle watchdog.
 test-top-long: $(BUILD)/top/Vtb
-	scripts/run_tests.sh $< dv/tests/long_tests.txt $(BUILD)/top/logs-long
+	TEST_TIMEOUT=14400 scripts/run_tests.sh $< dv/tests/long_tests.txt $(BUILD)/top/logs-long
 
 # PLANTED FAULTS (deliberate test bugs, each applied to a copy of the tree)
 .PHONY: mutants
