@@ -324,20 +324,27 @@ Epochs
   equals admission's.
 
 Hand-over bound
-  The bound is 2 cycles. If ``o_caught_up[c]`` first shows the ring caught up in cycle ``k``, the
-  spill bit is cleared by the first SOF of the class in cycle ``k+1`` or later
-  (2 cycles after the caught-up condition itself holds), unless the entry rule
-  fires at that SOF or the previous hand-over of the class has not joined.
+  The bound is 2 cycles. If ``o_caught_up[c]`` first shows the ring near in
+  cycle ``k``, the spill bit is cleared by the first SOF of the class in cycle
+  ``k+1`` or later (2 cycles after the near condition itself holds), unless
+  the entry rule fires at that SOF, the previous hand-over of the class has
+  not joined, the room test with the join cell fails, or the SOF is dropped.
+  The ring reaches the near condition under sustained line-rate input only
+  when the class may keep enough reads in flight, which needs
+  ``REFILL_CELLS[c]`` of about 400 or more (the reset value is 480).
   ``o_spill_mode`` falls one cycle after that SOF.
 
 Staged frames of the class
   Frames of the older epoch that are still in staging drain through writer 1
-  whenever the class is caught up and pool B has room by the rule below.
+  whenever the ring is exactly caught up and pool B has room by the rule
+  below.
   Otherwise they are packed into the ring, which only delays the join. A staged frame never waits, so frames
   of other classes never wait behind it. A frame drains through when all of
   these hold:
 
-  - ``o_caught_up`` of its class is set;
+  - the ring of its class is caught up as defined above (the exact
+    condition, which sees the packer's placement of the previous frame in
+    the same cycle), never the near bit ``o_caught_up``;
   - its epoch equals ``i_pb_epoch`` of its class;
   - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
     ``avail ≥ ceil(len/64) + 12``, with ``cells`` and ``avail`` as in the
