@@ -131,7 +131,7 @@ Hand-over signals
        - Admission's epoch, toggled in the cycle after a hand-over SOF
      * - ``o_caught_up``
        - spill unit to ``adm_s2l`` (``i_spill_caught``)
-       - Ring near caught up (under 64 blocks unread), 1 in reset
+       - Ring near: read position under 64 blocks behind the block of the last packed record (spill notes), 1 in reset
      * - ``o_epoch``
        - pool B to ``adm_s2l`` (``i_pool_epoch``) and the spill unit
          (``i_pb_epoch``)

@@ -407,7 +407,8 @@ bench's ``tests.txt``.
        two documents define near differently (unread blocks, or blocks
        behind the last packed record)
      - low
-     - One exact definition and one near definition, each given once
+     - The spill notes define the exact condition and the near bit once each,
+       and every other use names one of them
      - Not a test matter
    * - N8
      - The hand-over bound omitted two exceptions (the room test with the
@@ -415,5 +416,6 @@ bench's ``tests.txt``.
        ``REFILL_CELLS`` at 152 a class has at most 19 reads in flight, below
        line rate at 500 ns, so the lag can stay above 64 blocks
      - low
-     - State both exceptions and the ``REFILL_CELLS`` condition of the bound
+     - The hand-over bound now lists both exceptions and the ``REFILL_CELLS``
+       condition
      - Not a test matter

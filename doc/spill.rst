@@ -287,8 +287,8 @@ Leaving spill mode
 ~~~~~~~~~~~~~~~~~~
 
 A class leaves spill mode by a hand-over, which needs no gap in its traffic.
-Once its ring is caught up, ``adm_s2l`` clears the spill bit at the class's
-next SOF and sends that frame and every later one to pool B writer 0. Frames
+Once its ring is near (``o_caught_up``, defined below), ``adm_s2l`` clears
+the spill bit at the class's next SOF and sends that frame and every later one to pool B writer 0. Frames
 of the class still in the spill unit at that moment are drained through writer
 1 as before, while writer 0 builds a side run of the class in pool B that the
 reader cannot see. When the last of the older frames has been written, the
