@@ -301,30 +301,32 @@ Tests in make test-top
        local pauses. No drop, no overrun, no segment drop
      - R1
    * - ``deep_r5_reserve``
-     - ``RESERVE_CELLS`` 144, ``SPILL_CELLS`` 960 and ``REFILL_CELLS`` 930 on
-       classes 0 to 3, which are paused, fill pool B and spill. Their refill
-       targets then leave about two maximum frames of pool B beside them. 60
-       frames of 9,212 bytes of class 5 arrive among theirs while one of
-       classes 0 to 3 at a time is released for 100 to 300 cycles, which keeps
-       its refill reads in flight. At pool B's writer 0 at least one class 5
-       SOF must find HBM reads outstanding and ``o_avail_cells`` under 288
-       (less than one more maximum frame after its own reservation).
-       ``o_avail_cells`` must never be negative and no frame is dropped. The
-       counts of such starts and the least ``o_avail_cells`` are printed
+     - ``RESERVE_CELLS`` at its floor of 314, ``SPILL_CELLS`` 917 and
+       ``REFILL_CELLS`` 887 on classes 0 to 3, which are paused, fill pool B
+       and spill. Their refill targets then leave less than the floor and one
+       maximum frame of pool B beside them. 60 frames of 9,212 bytes of class
+       5 arrive among theirs while one of classes 0 to 3 at a time is
+       released for 100 to 300 cycles, which keeps its refill reads in
+       flight. At pool B's writer 0 at least one class 5 SOF must find HBM
+       reads outstanding and ``o_avail_cells`` under 458 (less than the floor
+       after its own reservation). ``o_avail_cells`` must never be negative
+       and no frame is dropped. The counts of such starts and the least
+       ``o_avail_cells`` are printed
      - R5
    * - ``deep_r5_full``
      - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 1,040 and ``REFILL_CELLS``
        1,000 on classes 0 to 3, whose refill targets together exceed pool B.
-       Class 5 then enters spill mode with pool B held by them. Class 5 must
+       Class 5 must enter spill mode at least once while classes 0 to 3 all
        spill, ``o_avail_cells`` must never be negative and no frame is
        dropped
      - R5 against the S2 guarantee
    * - ``deep_r5_race``
-     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 972 and ``REFILL_CELLS``
-       948, and releases of up to 600 cycles, so class 5 starts with
-       ``o_avail_cells`` close to one maximum frame. At least one class 5 SOF
-       must find ``o_avail_cells`` under 144 with refill reads outstanding,
-       ``o_avail_cells`` must never be negative and no frame is dropped
+     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 929 and ``REFILL_CELLS``
+       905, and releases of up to 600 cycles, so class 5 starts with
+       ``o_avail_cells`` close to ``RESERVE_CELLS``. At least one class 5 SOF
+       must find ``o_avail_cells`` under 330 (within two refill reads of the
+       floor) with refill reads outstanding, ``o_avail_cells`` must never be
+       negative and no frame is dropped
      - R5, admission and refill acting on the same stale room
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
@@ -335,7 +337,7 @@ Tests in make test-top
    * - ``reg_walk``
      - Reset value of every configuration and status register, two values
        written and read back over each field, the reset value restored,
-       refused writes (``REFILL_CELLS`` 151, alpha code 10, ``SEG_COUNT`` 0
+       refused writes (``REFILL_CELLS`` 151, ``RESERVE_CELLS`` 313 and 0, alpha code 10, ``SEG_COUNT`` 0
        and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
        ``IRQ_STATUS`` with no cause, a counter cleared by a write to its high
        word and every counter by ``CNT_CLEAR``
@@ -636,6 +638,15 @@ header is checked against the same table and against the block over APB.
      - ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` refused while class
        5 spills and accepted after it has left spill mode
      - Rejected writes
+   * - ``reg_hbm_clk_en``
+     - Class 5 spills under a local pause and is released while single
+       frames of 1,000 to 1,500 bytes keep arriving, so it hands over with
+       ring data left. A write to ``HBM_BASE_LO`` in the first
+       ``SPILL_MODE`` read with no spill bit set and ``clk_en`` set must
+       return ``PSLVERR`` and leave the register at 0. After the drain,
+       with ``SPILL_CTRL.enable`` cleared and ``SPILL_MODE`` reading 0, the
+       same write is taken. The test fails if that window is never read
+     - Ring area locked until the join
    * - ``reg_reset_mid``
      - Registers away from reset, traffic both ways, a reset in mid-traffic
        with a frame on each port and an APB read in the first cycle after it,

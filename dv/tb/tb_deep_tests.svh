@@ -440,37 +440,42 @@
   endtask
 
   // R5: four paused spilling classes refill while class 5, not spilling,
-  // starts jumbo frames. RESERVE_CELLS is lowered to one maximum frame, so
-  // class 5 stays on chip with pool B short, and the refill targets of
-  // classes 0 to 3 leave less than two maximum frames beside them. Short local
+  // starts jumbo frames. RESERVE_CELLS is set to its floor of 314, so class 5
+  // stays on chip with pool B short, and the refill targets of classes 0 to 3
+  // leave less than the floor and one maximum frame beside them. Short local
   // releases of classes 0 to 3 keep their refill reads in flight.
   // With full set, the refill targets of classes 0 to 3 exceed pool B, so
   // class 5 enters spill mode with pool B held by them and its refill
   // guarantee has no free cells behind it. With race set, the targets leave
-  // class 5 starting with o_avail_cells close to one maximum frame, so refill
+  // class 5 starting with o_avail_cells close to RESERVE_CELLS, so refill
   // reads issued in the cycles before its reservation shows can overlap it.
+  localparam int R5_RESERVE = 314;
+  localparam int R5_RACE_MARGIN = 16;  // two refill reads
+
   task automatic test_deep_r5_reserve(bit full, bit race);
     int     starts = 0;
     int     starts_refilling = 0;
     int     starts_short = 0;
-    int     starts_below_max = 0;
+    int     starts_close = 0;
     int     least_short = POOL_CELLS;
-    int     refill = 930;
+    int     refill = 887;
     int     spill;
     longint clean_below = 0;
     longint spilled5;
+    int     entries5 = 0;
+    bit     spilling5 = 1'b0;
     int     jumbos = 60;
     int     release_max = 300;
     int     hold_max = 3000;
     longint last_refresh;
-    spill = 960;
+    spill = 917;
     if (full) begin
       refill = 1000;
       spill  = 1040;
     end
     if (race) begin
-      refill      = 948;
-      spill       = 972;
+      refill      = 905;
+      spill       = 929;
       release_max = 600;
     end
     void'($value$plusargs("R5_REFILL=%d", refill));
@@ -479,8 +484,8 @@
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
     deep_setup();
-    reg_write(REG_RESERVE_CELLS, 32'(MAX_FRAME_CELLS));
-    model.cfg.spill.reserve_cells = CELL_CNT_W'(MAX_FRAME_CELLS);
+    reg_write(REG_RESERVE_CELLS, 32'(R5_RESERVE));
+    model.cfg.spill.reserve_cells = CELL_CNT_W'(R5_RESERVE);
     for (int c = 0; c < 4; c++) set_spill_cells(c, spill, refill);
     apb_sync();
 
@@ -510,34 +515,42 @@
       u_local.send_pfc(8'(1 << c), one_time(c, 0));
       repeat ($urandom_range(release_max / 3, release_max)) begin
         @(posedge clk);
-        r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
-        if (gtm_pool_probe_pkg::avail_now < 0 && dut.status.spill_mode[7:4] == 0) clean_below++;
+        r5_sample(starts, starts_refilling, starts_short, starts_close, least_short, clean_below, entries5,
+                  spilling5);
       end
       u_local.send_pfc(8'(1 << c), one_time(c, 65535));
       repeat ($urandom_range(hold_max / 3, hold_max)) begin
         @(posedge clk);
-        r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
-        if (gtm_pool_probe_pkg::avail_now < 0 && dut.status.spill_mode[7:4] == 0) clean_below++;
+        r5_sample(starts, starts_refilling, starts_short, starts_close, least_short, clean_below, entries5,
+                  spilling5);
       end
       if (now - last_refresh > PAUSE_REFRESH_CYCLES) begin
         pause_classes(8'h0F, 65535);
         last_refresh = now;
       end
     end
-    wait_cycles(4000);
+    repeat (4000) begin
+      @(posedge clk);
+      r5_sample(starts, starts_refilling, starts_short, starts_close, least_short, clean_below, entries5,
+                spilling5);
+    end
     gtm_pool_probe_pkg::collect = 1'b0;
-    r5_sofs(starts, starts_refilling, starts_short, starts_below_max, least_short);
-    $display("deep r5 reserve: %0d class 5 starts in pool B, %0d with refill reads outstanding, %0d of those with o_avail_cells under two maximum frames, %0d under one (least %0d)",
-             starts, starts_refilling, starts_short, starts_below_max, least_short);
+    r5_sofs(starts, starts_refilling, starts_short, starts_close, least_short);
+    $display("deep r5 reserve: RESERVE_CELLS %0d, SPILL_CELLS %0d and REFILL_CELLS %0d for classes 0 to 3",
+             R5_RESERVE, spill, refill);
+    $display("deep r5 reserve: %0d class 5 starts in pool B, %0d with refill reads outstanding, %0d of those with o_avail_cells under RESERVE_CELLS and one maximum frame, %0d within %0d cells of RESERVE_CELLS (least %0d)",
+             starts, starts_refilling, starts_short, starts_close, R5_RACE_MARGIN, least_short);
     read_class_counter(CNT_SPILL_FRAMES, 5, spilled5);
-    $display("deep r5 reserve: least pool B o_avail_cells %0d, least free %0d, %0d cycles with o_avail_cells below zero, %0d of them with only classes 0 to 3 spilling, %0d class 5 frames spilled",
+    $display("deep r5 reserve: least pool B o_avail_cells %0d, least free %0d, %0d cycles with o_avail_cells below zero, %0d of them with only classes 0 to 3 spilling, %0d class 5 frames spilled, %0d class 5 spill entries with classes 0 to 3 spilling",
              gtm_pool_probe_pkg::least_avail, gtm_pool_probe_pkg::least_free, gtm_pool_probe_pkg::below_zero,
-             clean_below, spilled5);
+             clean_below, spilled5, entries5);
     if (!full && starts_short == 0)
       tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
-    if (race && starts_below_max == 0)
-      tb_error("no class 5 frame started in pool B with o_avail_cells below one maximum frame");
-    if (full && spilled5 == 0) tb_error("class 5 never spilled");
+    if (race && starts_close == 0)
+      tb_error($sformatf("no class 5 frame started in pool B with refill reads outstanding and o_avail_cells within %0d cells of RESERVE_CELLS",
+                         R5_RACE_MARGIN));
+    if (full && (spilled5 == 0 || entries5 == 0))
+      tb_error("class 5 never entered spill mode while classes 0 to 3 were spilling");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
     pause_classes(8'h0F, 0);
     drain(300_000);
@@ -547,19 +560,31 @@
     check_idle();
   endtask
 
+  // One cycle of the R5 bookkeeping
+  function automatic void r5_sample(inout int starts, inout int refilling, inout int short_starts,
+                                    inout int close_starts, inout int least, inout longint clean_below,
+                                    inout int entries5, inout bit spilling5);
+    r5_sofs(starts, refilling, short_starts, close_starts, least);
+    if (gtm_pool_probe_pkg::avail_now < 0 && dut.status.spill_mode[7:4] == 0) clean_below++;
+    if (dut.status.spill_mode[5] && !spilling5 && dut.status.spill_mode[3:0] == 4'hF) entries5++;
+    spilling5 = dut.status.spill_mode[5];
+  endfunction
+
   // Class 5 SOFs at pool B's writer 0. Refill reads are outstanding when the
-  // HBM slave holds any, and pool B is short when, after this frame's own
-  // reservation, less than one more maximum frame is left.
+  // HBM slave holds any. The SOF's o_avail_cells does not yet hold its own
+  // claim, so pool B is short when it is under RESERVE_CELLS and one maximum
+  // frame, and the start is close when it is within two refill reads of
+  // RESERVE_CELLS.
   function automatic void r5_sofs(inout int starts, inout int refilling, inout int short_starts,
-                                  inout int below_max, inout int least);
+                                  inout int close_starts, inout int least);
     while (gtm_pool_probe_pkg::sofs.size() != 0) begin
       gtm_pool_probe_pkg::sof_t sof = gtm_pool_probe_pkg::sofs.pop_front();
       if (sof.cls != 5) continue;
       starts++;
       if (u_hbm.outstanding_reads == 0) continue;
       refilling++;
-      if (sof.avail < 2 * MAX_FRAME_CELLS) short_starts++;
-      if (sof.avail < MAX_FRAME_CELLS) below_max++;
+      if (sof.avail < R5_RESERVE + MAX_FRAME_CELLS) short_starts++;
+      if (sof.avail < R5_RESERVE + R5_RACE_MARGIN) close_starts++;
       if (sof.avail < least) least = sof.avail;
     end
   endfunction

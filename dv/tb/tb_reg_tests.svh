@@ -12,7 +12,7 @@
   localparam int RX_EVENT_LAG = 8;  // receive tlast to its counter event, at most
 
   typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_WO, ACC_CNT} reg_access_e;
-  typedef enum int {CHK_NONE, CHK_RATE, CHK_PAUSE, CHK_ALPHA, CHK_SEG_COUNT, CHK_REFILL} reg_check_e;
+  typedef enum int {CHK_NONE, CHK_RATE, CHK_PAUSE, CHK_ALPHA, CHK_SEG_COUNT, CHK_REFILL, CHK_RESERVE} reg_check_e;
 
   typedef struct {
     string       name;
@@ -79,7 +79,7 @@
     add_reg("S2L_HDRM_EXTRA", 16'h0414, ACC_RW, 32'hFFFF_FFFF, 32'd16384);
     add_reg("S2L_XON_DELTA", 16'h0418, ACC_RW, 32'hFFFF_FFFF, 32'd65536);
     add_reg("SPILL_CTRL", 16'h0500, ACC_RW, 32'h1, 32'h1);
-    add_reg("RESERVE_CELLS", 16'h0504, ACC_RW, 32'h1FFF, 32'd432);
+    add_reg("RESERVE_CELLS", 16'h0504, ACC_RW, 32'h1FFF, 32'd432, CHK_RESERVE);
     add_reg("FLUSH_CYCLES", 16'h0508, ACC_RW, 32'hFFFF, 32'd256);
     add_reg("HBM_BASE_LO", 16'h050C, ACC_RW, 32'hFFFF_0000, 32'h0);
     add_reg("HBM_BASE_HI", 16'h0510, ACC_RW, 32'hFF, 32'h0);
@@ -134,6 +134,7 @@
       end
       CHK_SEG_COUNT: return value[10:0] >= 11'd1 && value[10:0] <= 11'd1024;
       CHK_REFILL: return value[12:0] >= 13'd152;
+      CHK_RESERVE: return value[12:0] >= 13'd314;
       default: return 1'b1;
     endcase
   endfunction
@@ -796,6 +797,88 @@
     check_idle();
   endtask
 
+  // After a hand-over the ring area stays locked until the join drops clk_en
+  task automatic test_reg_hbm_clk_en();
+    logic [31:0] mode;
+    logic [31:0] after;
+    logic [31:0] dummy;
+    logic        slverr;
+    longint      start;
+    longint      seen_at = 0;
+    longint      spilled;
+    int          polls = 0;
+    bit          window = 1'b0;
+    bit          done = 1'b0;
+    deep_setup();
+
+    // Class 5 spills behind a local pause
+    u_local.send_pfc(8'h20, one_time(5, 65535));
+    wait_cycles(300);
+    send_frames(PORT_SPAN, 200, 1000, 1500, 8'h20);
+    start = now;
+    mode = '0;
+    while (!mode[5] && now - start < 100_000) begin
+      wait_cycles(100);
+      reg_read(REG_SPILL_MODE, mode);
+    end
+    if (!mode[5]) tb_error("class 5 never spilled");
+    while (u_span.pending() > 0) wait_cycles(100);
+
+    // Release with a trickle of class 5 frames, so that a SOF finds the ring
+    // near and hands over while ring data is left
+    u_local.send_pfc(8'h20, one_time(5, 0));
+    start = now;
+    fork
+      while (!window && !done && now - start < 200_000) begin
+        if (u_span.pending() == 0) send_frames(PORT_SPAN, 1, 1000, 1500, 8'h20);
+        wait_cycles(300);
+      end
+      while (!window && !done && now - start < 200_000) begin
+        reg_read(REG_SPILL_MODE, mode);
+        polls++;
+        if (mode[7:0] == 0 && mode[8]) window = 1'b1;
+        else if (mode[8:0] == 0) done = 1'b1;
+      end
+    join
+
+    // Refused while clk_en is set. The join can fall between the read and the
+    // write, so SPILL_MODE is read again to judge a write that was taken.
+    if (!window) begin
+      tb_error($sformatf("SPILL_MODE never read clk_en with every spill bit clear (%0d reads, last %h)", polls,
+                         mode));
+    end else begin
+      seen_at = now - start;
+      u_apb.access(1'b1, 16'h050C, 32'h0001_0000, dummy, slverr, 4'hF);
+      reg_read(REG_SPILL_MODE, after);
+      $display("reg hbm clk_en: SPILL_MODE %h after %0d reads, %0d cycles after the release, PSLVERR %b, then SPILL_MODE %h",
+               mode, polls, seen_at, slverr, after);
+      if (!slverr && after[8])
+        tb_error($sformatf("HBM_BASE_LO write taken while SPILL_MODE reads %h", after));
+      else if (!slverr)
+        tb_error("clk_en fell between the SPILL_MODE read and the HBM_BASE_LO write, so the case was not reached");
+      else expect_value("HBM_BASE_LO", 16'h050C, 32'h0);
+    end
+
+    // Taken once everything has drained and spilling is off
+    drain(300_000);
+    set_spill_enable(1'b0);
+    apb_sync();
+    start = now;
+    reg_read(REG_SPILL_MODE, mode);
+    while (mode[8:0] != 0 && now - start < 50_000) begin
+      wait_cycles(100);
+      reg_read(REG_SPILL_MODE, mode);
+    end
+    if (mode[8:0] != 0) tb_error($sformatf("SPILL_MODE %h after the drain with spilling off", mode));
+    apb_expect(1'b1, 16'h050C, 32'h0002_0000, 1'b0, dummy);
+    expect_value("HBM_BASE_LO", 16'h050C, 32'h0002_0000);
+    read_class_counter(CNT_SPILL_FRAMES, 5, spilled);
+    $display("reg hbm clk_en: %0d class 5 frames spilled", spilled);
+    if (spilled == 0) tb_error("no class 5 frame spilled");
+    check_class_counters(1'b1);
+    check_idle();
+  endtask
+
   // Registers written away from reset, traffic, a reset in mid-traffic, then
   // every register at reset and every counter at the model's count
   task automatic test_reg_reset_mid();
@@ -868,9 +951,14 @@
         test_reg_reset_mid();
         report();
       end
+      "reg_hbm_clk_en": begin
+        test_reg_hbm_clk_en();
+        report();
+      end
       default: ;
     endcase
   end
 
   string reg_test_names[$] = '{"reg_map", "reg_header", "counters_mixed", "counter_race", "irq_overrun",
-                               "irq_seg_drop", "reg_spill_refuse", "reg_reset_mid"};
+                               "irq_seg_drop", "reg_spill_refuse", "reg_reset_mid",
+                               "reg_hbm_clk_en"};
