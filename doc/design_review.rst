@@ -372,7 +372,7 @@ bench's ``tests.txt``.
        which stays set while any ring holds data or any hand-over has not
        joined. A ``SEG_COUNT`` write below a segment that an idle class still
        holds is not refused, which is listed as a known issue
-     - No directed test of a write between hand-over and join yet
+     - Top ``reg_hbm_clk_en``
    * - N4
      - A read error on the block just before a block-aligned epoch boundary
        finds no kept start map, because only the boundary block's map is

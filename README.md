@@ -67,20 +67,21 @@ classes from on-chip SRAM to rings in HBM.
 The test command, run by CI from a clean clone:
 
 ```
-make lint elab formal && make -j 4 test
+make lint elab formal && make -j 8 test && make coverage
 ```
 
-CI also runs the planted faults of `gtm_cell` and `gtm_sched`
-(`make mutants MUTANT_UNITS="cell sched"`).
+`.ci/run` runs these steps one by one and prints the wall time of each. Beside
+the test builds it runs the planted faults of every unit whose own tests all
+pass (`make JOBS=2 mutants MUTANT_UNITS="cell regs adm sched"`).
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole block, and the C header against the register tables |
+| `make lint` | Verilator `-Wall` and slang on the whole block, the C header against the register tables, and the RTL against `verible-verilog-format` |
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, the `gtm_regs` counter store and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
-| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator, one writer per class and append progress in the cell pool) and bounded checks of cell conservation |
-| `make coverage` | line and branch coverage of `rtl/` over the unit benches and top tests, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% |
-| `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test |
+| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, the `gtm_regs` counter store and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
+| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator, one writer per class and append progress in the cell pool, one writer per tail across a pool B hand-over) and bounded checks (cell conservation, read order across a hand-over) |
+| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% or when a test that is not a known failure left no data |
+| `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target |
 | `make test-top-long` | long top-level runs (100 km span, full-length refresh, 200,000-cycle hand-over windows), not in CI |
 | `make model` | Murphi models of the spill ordering protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and timing at 400 MHz with the OpenROAD flow (not in CI); `SYN_TOP` picks a unit |
@@ -106,18 +107,23 @@ quoted as written.
 | Exit from spill mode under steady 60% load after one pause (60, 65, 300, 1,500 and 9,212-byte frames) | the class leaves spill mode 26,449, 27,495, 27,196, 27,283 and 27,338 cycles after the pause; in the next 200,000 cycles 512, 3,584, 768, 512 and 1,536 bytes go to HBM (target 0, missed) and the spill clock is enabled in 0.41, 0.80, 0.37, 0.37 and 0.47% of cycles | `make test`, top `handover_exit_*` |
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 | `make test-top-long`, `lossless_100km`, run on the revision before the hand-over |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch about 4,000,000 cycles | `make test-top-long`, `r11_refresh_*`, run on the revision before the hand-over |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km`, on the RTL before the epoch-boundary and guarantee changes |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*`, on the RTL before the epoch-boundary and guarantee changes |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
-| Pool B reservations (R5, S2) | 22 class-5 starts with refill reads outstanding, least `o_avail_cells` 63; 150 of 150 frames of the released class in 16,000 cycles with 10 cells free | `make test`, top `deep_r5_reserve`, `deep_s2_guarantee` |
+| Pool B reservations (R5, S2) at `RESERVE_CELLS` 314 | 20 class-5 starts with refill reads outstanding, least `o_avail_cells` 230; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 1, never below zero; 150 of 150 frames of the released class in 16,000 cycles with 10 cells free | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
+| Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
+| Ring area locked until the join (review N3) | `HBM_BASE_LO` refused with PSLVERR while the spill bits read 0 and `SPILL_MODE.clk_en` 1, taken once the unit is idle | `make test`, top `reg_hbm_clk_en` |
+| Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
 | Spill ordering rule, FIFOs, cell allocator, one writer per class and append within 24 cycles of EOF in the cell pool | proved (k-induction, PDR), with the hand-over inputs of the cell pool tied off | `make formal` |
-| Cell conservation at four cells per class | bounded, depth 6 (counts alone depth 8) | `make formal` |
+| One writer per tail with the join across a pool B hand-over | proved (k-induction, k = 2), assuming room in the append FIFO | `make formal`, `cell_handover_writer` |
+| Read order, read at most once and hidden side run across a pool B hand-over | bounded, depth 9 (the first correct side-frame read is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
+| Cell conservation at four cells per class | bounded, depth 6 (counts alone depth 8); reachable diameter at least 256 cycles, so not proved | `make formal` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.1% lines, 97.8% branches, 30 of 32 cover points hit, on the revision before the hand-over | `make coverage` |
-| Planted faults | 29 of 30 caught and M07 waived, on the revision before the hand-over | `make mutants` |
+| Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +370.3 ps (layout not passed) | `make synth` (table below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
@@ -147,93 +153,86 @@ No unit has passed `make pnr` yet (see the known issues).
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by probing or reasoning.
 
-- The spill exit by hand-over is built, and a class leaves spill mode under
-  steady 60% load at every frame size (top `handover_exit_*`). The older frames
-  still staged at the hand-over are then packed and written, 512 to 3,584 bytes
-  in the next 200,000 cycles, so the target of zero bytes to HBM after the exit
-  is missed and the five `handover_exit_*` tests fail.
-- The hand-over starts when the ring is within 64 blocks of the last packed
-  record, not when it is exactly caught up as the approved rule states,
-  because with the exact rule a class under steady load is never handed over.
-  Order does not depend on this bit (model run `pipe_near`), but the rule has
-  not had an independent review (design review row M1).
-- Design review H2 is only partly built: refill stops at the epoch boundary,
-  but the kept start map and the unpacker's wait rule are not, so a read error
-  on the block that holds an epoch boundary can hang the class. This is a known
-  hang and blocks a release.
-- Spill bench `handover_9212` and `handover_reentry` fail: at steady 60% load
-  of 9,212-byte frames the ring stays more than 64 blocks behind in that bench,
-  so the class is never handed over.
-- Admission bench `s2l_random_2` fails: after the random phase with hand-overs,
-  class 6 keeps its spill bit once every frame and return has drained. The
-  cause is not found.
-- The top-level hand-over tests `handover_60` to `handover_mix`,
-  `handover_churn`, `handover_after_entry` and `handover_join_before_append`
-  fail: the class does leave spill mode, but the spill clock stays enabled in
-  1.4 to 3.1% of the 50,000 cycles after the exit (target under 1%) and 256 to
-  3,328 bytes still go to HBM, and the churn and ordering cases reach fewer
-  exits than the tests ask for.
-- Top `deep_r5_full` fails: a class entering spill mode with pool B full has
-  its 152-cell refill guarantee counted with no free cells behind it, so
-  `o_avail_cells` reaches -78 and pool B free cells 0, and refill reads inside
-  the guarantee ignore `i_pb_avail`. The reservation rule of review case R5
-  and the per-class guarantee (S2) must be reconciled in the specification.
-- Top `deep_r5_race` fails: with `RESERVE_CELLS` 144, admission and refill both
-  claim cells against an `o_avail_cells` a few cycles old and it reaches -4. No
-  frame is lost in the run, and the default of 432 covers it.
-- Layout: `make pnr` has not passed on any unit. `gtm_pfc` failed pin
-  placement, then hold repair on its input ports, and a routed run did not
-  finish. With port delays counted from the clock port, every input path
-  loses the clock-tree insertion delay (about 300 ps at WC) to hold. `gtm_sched`
-  and `gtm_cell` were not laid out at reduced sizes.
-- `make gate` fails on this revision's netlist in Icarus: control outputs,
-  the transmit valids among them, are unknown from cycle 23 (reset ends at
-  16). The earlier netlist showed the same, traced to the admission charge
-  registers, which are now reset, so the unknown value has another source that
-  is not yet found.
-- Area: the whole block is 761,837 cells beside 163 macros. The free-cell
-  allocators (about 15,000 cells each, four of them) stay in flops, because
-  each bank takes one allocation and two releases a cycle, and the scheduler
-  transmit FIFOs (about 46,000 cells each) stay in flops because they are read
-  in the cycle they are addressed. The counter store uses 283 clock gates.
-- Formal: cell conservation is only bounded (depth 6, the counts alone depth
-  8). Induction needs invariants over every cell's list membership and the
-  allocator's search timing, and the reachable diameter (at least 25 cycles)
-  is not reached. The RTL's own `FORMAL` assertions are never proved, because
-  `read_slang` defines `SYNTHESIS`. The cell-pool proofs tie the hand-over
-  inputs off (no join, one epoch), so no proof covers side runs, the join or
-  the hop cell, and there is no proof of the hand-over ordering. `make formal`
-  takes about 6 minutes.
-- Planted faults: three rows (M03, M13, M18) left the table because their lines
-  are gone, and three new rows are still to be drawn. M07 is waived with a
-  reason and no equivalence proof. The rows were last run before the
-  hand-over, and M10 and M19 only on a copy with a per-fault switch. CI runs
-  only the `gtm_cell` and `gtm_sched` rows, because the admission and spill
-  benches each have a known failure and the other rows were not run again on
-  this revision.
-- `make coverage` is built and passed on the revision before the hand-over,
-  but it is not in CI, because it was not run again on this revision. It takes
-  about 23 minutes at `JOBS=2`, mostly building, and no test reaches the cover
-  points `cp_reads_max` and `cp_seg_drop`.
-- The long runs (`make test-top-long`) ran on the revision before the
-  hand-over. `lossless_mix_100km` met its data checks but failed on the far
-  end's last PFC frames still in the fiber, and `line_rate_100km` delivered
-  every frame but failed the same way; the testbench fix is not re-run.
-- Counter wrap and tear-free 64-bit reads are tested in the counter store's
-  bench only, not at the top. The byte-counter delta width relies on each byte
-  source reporting at most one beat a cycle, which an assertion checks.
+- Zero bytes to HBM after a class leaves spill mode is missed. The hand-over
+  starts while the ring is near (under 64 blocks behind), so frames staged
+  before the switch are packed and written after the spill bit falls: 512 to
+  3,584 bytes in the 200,000 cycles after the exit, and the five
+  `handover_exit_*` tests fail. The review of the near rule (rows M1, N1 to N8)
+  found order safe, and keeping those frames on chip needs per-class staging
+  (row N6).
+- In the 50,000 cycles after an exit the spill clock is enabled in 1.4 to 3.1%
+  of cycles (target under 1%), a fixed tail of about 700 to 1,600 cycles while
+  the older frames drain, so `handover_60` to `handover_mix` fail. Over
+  200,000 cycles the figure is 0.35 to 0.80%.
+- `handover_after_entry`, `handover_join_before_append` and `handover_churn`
+  reach fewer hand-overs than they ask for. The admission and pool B side
+  refused no hand-over the rules allow. The stimulus keeps the ring far behind
+  (`REFILL_CELLS` 160 at 90% load, long local pauses), so the tests need new
+  stimulus. The spill bench's `handover_reentry` likewise reaches no entry
+  before a join, so a re-entry during a hand-over has no directed test.
+- `RESERVE_CELLS` refuses values below 314, because admission and the spill
+  unit both claim pool B cells against an `o_avail_cells` up to 8 cycles old.
+  The floor covers those claims, not a class's unused refill guarantee.
+  `deep_r5_full` passes with a least `o_avail_cells` of 1 and `deep_r5_race`
+  reaches its case in 3 starts, each on one seed, so the margins are small.
+  Admission does not test `RESERVE_CELLS` while `SPILL_CTRL.enable` is clear
+  and a class is still spilling.
+- A class's refill guarantee is capped by the free cells beyond one maximum
+  frame when its ring first takes data (row M2), so a class that starts to
+  spill with fewer than about 300 free cells gets a reduced guarantee.
+- A `SEG_COUNT` write below a segment that an idle class still holds is not
+  refused (row N3).
+- Layout: `make pnr` has not passed on any unit. On `gtm_pfc`, hold repair
+  after clock tree synthesis now places 10,914 platform hold buffers (+24% cell
+  area) and no setup or hold path fails after global routing, but detailed
+  routing was stopped unfinished at 60% of its first iteration for lack of
+  memory on the shared machine. `gtm_adm` (`DEEP 0`) detailed routing was
+  killed for lack of memory, and `gtm_sched`, `gtm_regs` and `gtm_adm`
+  (`DEEP 1`) were not laid out. Port delays count from the clock port, so
+  every input loses the clock-tree insertion delay (about 300 ps at WC) to
+  hold. The final-layout DRC check finds markers the router does not report (8
+  against 0 on a trial of `gtm_pfc_quanta`), and `syn/pnr_check.py` fails on
+  them.
+@@GATE@@
+- Area: the whole block is about 760,000 cells beside 163 macros. The
+  free-cell allocators (about 15,000 cells each, four of them) stay in flops,
+  because each bank takes one allocation and two releases a cycle, and the
+  scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
+  they are read in the cycle they are addressed. The counter store uses 283
+  clock gates.
+- `gtm_cell.sv` (about 900 lines of logic), `gtm_spill.sv` (about 780) and
+  `gtm_spill_unpack.sv` (about 610) are past the 600-line split guideline.
+- Formal: cell conservation is only bounded (depth 6, counts depth 8).
+  Induction stops on the allocator search-timing invariant, the per-cell list
+  membership invariant would follow, and the reachable diameter is at least
+  256 cycles. Hand-over read order is bounded at depth 9, and exactly-once is
+  shown only as at most once with X read before any later Y. The hand-over
+  writer proof assumes room in the append FIFO, which is proved only without
+  joins. The RTL's own `FORMAL` assertions are never proved, because
+  `read_slang` defines `SYNTHESIS`. The progress proof took 881 s of its 900 s
+  limit on a loaded machine.
+- Planted faults: the ten top-level rows (M01, M04, M06, M10, M14, M15, M19,
+  M25, M26, M30) were not run on this revision, because each needs its own
+  top-level build, and M10 and M19 have never been run on a plain copy. M07 is
+  waived with a reason and no equivalence proof. The spill rows are all caught
+  but stay out of CI while the spill bench has a known failure. Nine kills come
+  from assertions inside the RTL.
+@@COV@@
+- `line_rate_100km` passes but never reaches XOFF, so it does not exercise
+  headroom. The long runs ran on the RTL before the epoch-boundary and
+  guarantee changes.
+- The counter tests preset counters through the counter store's internal
+  arrays (`mem` and its checking copy), and the top-level checkers read a few
+  internal nets of `gtm_top` (status, events, spill clock enable, pool B
+  ports) for per-cycle checks.
 - `HBM_LOST_FRAMES` counts runs of lost records, not frames, because the
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
   block has its length rounded up to 8 bytes (the deep path section states it).
 - With one class refilling alone and the minimum refill target of 152 cells,
-  refill runs at about 77 Gb/s, so a class catches up slowly after a pause.
+  refill runs at about 77 Gb/s, so a class catches up slowly after a pause and
+  may not reach the hand-over under sustained load (row N8).
 - With `SEG_COUNT` 1 a ring that fills its only segment can never release it
   (found by reasoning, not tested).
 - The effect of an unaligned APB address is not specified.
-- The `gtm_regs` counter store bench was written by the unit's designer. The
-  admission bench's `wait_idle()` can return before the last queued frame.
-- The top-level checkers read a few internal nets of `gtm_top` (status, events,
-  spill clock enable, pool B ports) for per-cycle checks.
-- The RTL has not been passed through `verible-verilog-format`, because
-  formatting moves lines that the planted-fault table names.
+- The `gtm_regs` counter store bench was written by the unit's designer.
