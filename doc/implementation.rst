@@ -131,6 +131,11 @@ state. We have met two cases:
   the pool B reader in the first cycle after reset, and the local transmit
   valid is unknown once the first frame is read.
 
+Both are fixed in the RTL: the credit registers are reset, and the FIFO head
+reads as zero while the FIFO is empty. With both, the whole-block netlist
+passes, every control output known from reset and the four frames each way
+delivered by cycle 182.
+
 To follow an unknown value, ``GATE_ARGS=+dump_from=N`` writes the whole
 netlist to ``gate.vcd`` in the build folder from cycle N on. Flops keep their
 RTL register names in the netlist, so the value can be traced back register by

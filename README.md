@@ -124,27 +124,28 @@ quoted as written.
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.1% lines, 97.8% branches, 30 of 32 cover points hit, on the revision before the hand-over | `make coverage` |
 | Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
-| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +370.3 ps (layout not passed) | `make synth` (table below) |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on this revision's netlist, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +357.6 ps (layout not passed) | `make synth` (table below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
 this revision's RTL, timed at the slow corner at 400 MHz on data pins with
 input and output delays on every port. The whole block meets 400 MHz with
-+370.3 ps of worst setup slack, in `gtm_spill` (refill to the staging class
-counts, 43 levels). Before the counter and spill rework the same run gave
-971,024 cells and -119.2 ps.
++357.6 ps of worst setup slack, in `gtm_spill` (refill issue to the unit's own
+reservation count, 44 levels). Before the counter and spill rework the same
+run gave 971,024 cells and -119.2 ps.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_adm_l2s` | 21,741 | 2,979 | 0 | 3,010.2 | +1,391.2 | 21 |
-| `u_adm_s2l` | 27,608 | 3,455 | 0 | 3,760.9 | +1,219.3 | 23 |
-| `u_pfc` | 34,472 | 5,918 | 0 | 4,806.6 | +1,313.6 | 23 |
-| `u_pool_a` | 136,471 | 20,252 | 66 | 121,820.6 | +867.4 | 34 |
-| `u_pool_b` | 146,399 | 21,516 | 66 | 123,071.1 | +658.5 | 35 |
-| `u_regs` | 29,166 | 4,806 | 3 | 5,032.4 | +677.3 | 30 |
-| `u_sched_local` | 51,281 | 8,650 | 0 | 6,913.4 | +1,248.4 | 26 |
-| `u_sched_span` | 51,281 | 8,650 | 0 | 6,913.4 | +1,248.8 | 26 |
-| `u_spill` | 263,163 | 42,257 | 28 | 62,047.0 | +370.3 | 43 |
-| whole `gtm_top` | 761,837 | 118,513 | 163 | 337,411.7 | +370.3 | 43 |
+| `u_adm_l2s` | 21,766 | 2,979 | 0 | 3,012.2 | +1,391.2 | 21 |
+| `u_adm_s2l` | 27,838 | 3,455 | 0 | 3,780.1 | +998.2 | 30 |
+| `u_pfc` | 35,544 | 5,918 | 0 | 4,898.4 | +1,347.4 | 22 |
+| `u_pool_a` | 137,157 | 20,252 | 66 | 121,647.7 | +745.6 | 37 |
+| `u_pool_b` | 146,994 | 21,516 | 66 | 122,866.5 | +625.0 | 41 |
+| `u_regs` | 29,152 | 4,806 | 3 | 5,025.2 | +761.7 | 27 |
+| `u_sched_local` | 48,727 | 8,650 | 0 | 6,755.6 | +1,274.1 | 25 |
+| `u_sched_span` | 48,727 | 8,650 | 0 | 6,755.6 | +1,274.5 | 25 |
+| `u_spill` | 270,158 | 42,781 | 28 | 62,766.0 | +357.6 | 44 |
+| whole `gtm_top` | 766,318 | 119,037 | 163 | 337,543.1 | +357.6 | 44 |
 
 No unit has passed `make pnr` yet (see the known issues).
 
@@ -193,8 +194,7 @@ weakness found by probing or reasoning.
   hold. The final-layout DRC check finds markers the router does not report (8
   against 0 on a trial of `gtm_pfc_quanta`), and `syn/pnr_check.py` fails on
   them.
-@@GATE@@
-- Area: the whole block is about 760,000 cells beside 163 macros. The
+- Area: the whole block is 766,318 cells beside 163 macros. The
   free-cell allocators (about 15,000 cells each, four of them) stay in flops,
   because each bank takes one allocation and two releases a cycle, and the
   scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
