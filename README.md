@@ -107,7 +107,7 @@ quoted as written.
 | Exit from spill mode under steady 60% load after one pause (60, 65, 300, 1,500 and 9,212-byte frames) | the class leaves spill mode 26,449, 27,495, 27,196, 27,283 and 27,338 cycles after the pause; in the next 200,000 cycles 512, 3,584, 768, 512 and 1,536 bytes go to HBM (target 0, missed) and the spill clock is enabled in 0.41, 0.80, 0.37, 0.37 and 0.47% of cycles | `make test`, top `handover_exit_*` |
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km`, on the RTL before the epoch-boundary and guarantee changes |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
 | Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*`, on the RTL before the epoch-boundary and guarantee changes |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
@@ -219,7 +219,10 @@ weakness found by probing or reasoning.
   from assertions inside the RTL.
 @@COV@@
 - `line_rate_100km` passes but never reaches XOFF, so it does not exercise
-  headroom. The long runs ran on the RTL before the epoch-boundary and
+  headroom. Of the long runs, only `lossless_100km` and `lossless_mix_100km`
+  ran on this revision. The others (`r11_refresh_*`, `line_rate`,
+  `line_rate_100km`, `deep_r1_eight_100km`, the 200,000-cycle hand-over runs)
+  passed or failed as listed on the RTL before the epoch-boundary and
   guarantee changes.
 - The counter tests preset counters through the counter store's internal
   arrays (`mem` and its checking copy), and the top-level checkers read a few
