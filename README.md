@@ -122,7 +122,7 @@ quoted as written.
 | Read order, read at most once and hidden side run across a pool B hand-over | bounded, depth 9 (the first correct side-frame read is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 6 (counts alone depth 8); reachable diameter at least 256 cycles, so not proved | `make formal` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.1% lines, 97.8% branches, 30 of 32 cover points hit, on the revision before the hand-over | `make coverage` |
+| Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,788 of 2,809), 98.0% branches (1,128 of 1,151), 31 of 32 cover points hit, over 199 test runs | `make test` then `make coverage` |
 | Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on this revision's netlist, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +357.6 ps (layout not passed) | `make synth` (table below) |
@@ -217,7 +217,14 @@ weakness found by probing or reasoning.
   waived with a reason and no equivalence proof. The spill rows are all caught
   but stay out of CI while the spill bench has a known failure. Nine kills come
   from assertions inside the RTL.
-@@COV@@
+- No test reaches the cover point `cp_reads_max` (a class at its largest
+  number of refill reads in flight); `make coverage` lists it as missed and
+  does not fail on it.
+- CI takes about 50 minutes on this machine (lint 12 s, elab 29 s, formal
+  199 s, test 1,517 s, coverage 1 s, then the planted faults, whose `gtm_sched`
+  row needs its own top-level build), above the half-hour aim. Most of the
+  test step is one file of the top bench, whose test tasks Verilator inlines
+  into functions of over 100,000 lines.
 - `line_rate_100km` passes but never reaches XOFF, so it does not exercise
   headroom. Of the long runs, only `lossless_100km` and `lossless_mix_100km`
   ran on this revision. The others (`r11_refresh_*`, `line_rate`,
