@@ -108,7 +108,7 @@ quoted as written.
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
 | Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*`, on the RTL before the epoch-boundary and guarantee changes |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*` (`r11_refresh_100` on this revision, the others on the RTL before the epoch-boundary and guarantee changes) |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
 | Pool B reservations (R5, S2) at `RESERVE_CELLS` 314 | 20 class-5 starts with refill reads outstanding, least `o_avail_cells` 230; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 1, never below zero; 150 of 150 frames of the released class in 16,000 cycles with 10 cells free | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
@@ -226,10 +226,10 @@ weakness found by probing or reasoning.
   test step is one file of the top bench, whose test tasks Verilator inlines
   into functions of over 100,000 lines.
 - `line_rate_100km` passes but never reaches XOFF, so it does not exercise
-  headroom. Of the long runs, only `lossless_100km` and `lossless_mix_100km`
-  ran on this revision. The others (`r11_refresh_*`, `line_rate`,
-  `line_rate_100km`, `deep_r1_eight_100km`, the 200,000-cycle hand-over runs)
-  passed or failed as listed on the RTL before the epoch-boundary and
+  headroom. Of the long runs, `lossless_100km`, `lossless_mix_100km`,
+  `r11_refresh_100`, `line_rate`, `line_rate_100km` and `deep_r1_eight_100km`
+  ran on this revision and pass. `r11_refresh_25`, `r11_refresh_50` and the
+  200,000-cycle hand-over runs ran on the RTL before the epoch-boundary and
   guarantee changes.
 - The counter tests preset counters through the counter store's internal
   arrays (`mem` and its checking copy), and the top-level checkers read a few
