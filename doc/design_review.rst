@@ -400,7 +400,7 @@ bench's ``tests.txt``.
        spill bit falls (at least 512 bytes a hand-over)
      - medium
      - None yet. Keeping those frames on chip needs per-class staging, and
-       stating the weaker property needs the project lead's decision
+       stating the weaker property would change the requirement
      - Top ``handover_exit_*`` (failing, listed)
    * - N7
      - "Caught up" names both the exact condition and the near bit, and the
