@@ -931,10 +931,8 @@ four stages and of the write history, so a count folded before reset reads as
 zero after it. ``CNT_CLEAR.all`` acts on the live bits, the deltas and F1 and
 F2 only. No access has to wait after either.
 
-The unit testbench (``make unit-regs``) checks this store alone. It drives
-events on every kind, in one test as often as each source allows with frames
-up to the maximum, places reads and clears at the shortest APB spacing, often
-on the slot being folded, and compares every read with its own count of the
-events. Its directed tests (``c1_clear_read`` to ``c7_deep_events``) run the
-cases of the counter store's design review through the APB port of the whole
-register block, cycle by cycle.
+The unit testbench (``make unit-regs``) drives the whole register block
+through its APB, event and status ports and compares every transfer, and
+``o_cfg`` and ``o_irq`` in every cycle, with its own model of this section.
+Its directed tests (``c1_clear_read`` to ``c7_deep_events``) run the cases of
+the counter store's design review cycle by cycle.

@@ -553,6 +553,102 @@ own, because the unit interfaces give no figure for either.
      - Reset in traffic and a frame in the first cycle after it, and
        ``o_avail_cells`` against moving ``i_ext_resv`` and open frames
 
+Register block unit bench
+-------------------------
+
+``make unit-regs`` builds ``dv/unit/regs`` and runs ``dv/unit/regs/tests.txt``.
+The bench drives ``gtm_regs`` through its APB port, its event ports and
+``i_status`` only. Its model is written from the register map section and
+the unit's port types. It holds every register with its access type,
+implemented bits, reset value and write limit, a 64-bit count for each of the
+288 counter slots, the latched high word, ``IRQ_STATUS`` and the ``o_irq``
+flop. At every edge it first compares the closing cycle and then applies that
+cycle's access, the clears and then the events, which is the order the map
+gives for requests that meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Wait states
+     - Every transfer ends with ``PREADY`` after exactly 4 low cycles for a
+       counter read and exactly 1 otherwise, unmapped and refused transfers
+       included
+   * - Read data
+     - Every read against the model: configuration words masked to their
+       fields, status as ``i_status`` showed it in the first access cycle,
+       counters as counted before that cycle, and the latched high word
+   * - ``PSLVERR``
+     - Unmapped address, write to RO or status, a checked field out of range
+       on the merged word, and the ring area while a spill bit or ``clk_en``
+       shows in the first access cycle. A refused write changes nothing
+   * - ``o_cfg``
+     - Every cycle, built from the model's registers, so a write must show in
+       the ``PREADY`` cycle and not before
+   * - ``o_irq``
+     - Every cycle, equal to the OR of ``IRQ_STATUS & IRQ_ENABLE`` of the
+       cycle before
+   * - Reset
+     - ``PREADY`` low from the first reset edge with a transfer held in its
+       access phase, and the map and counters at reset from the first cycle
+       after it
+
+A counter near 2^32 or 2^64 cannot be reached by events in a unit test, so
+``c5_``, ``c6_``, ``counter_wrap`` and ``counter_latch`` preset a counter
+through the simulation model of the counter register file, as the top-level
+counter tests do. ``c1_clear_sweep``, ``c2_clear_all_fold`` and
+``c4_reset_live`` read the sweep position and fold stages of the store only to
+place their case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Stimulus
+   * - ``random_*``, ``hot_*``, ``clears_*``, ``dense``, ``reset``
+     - Events on every source, random transfers at the shortest APB spacing or
+       with up to 3 idle cycles (counter reads, read pairs, clears with random
+       strobes, ``CNT_CLEAR``, configuration and ``IRQ`` reads and writes near
+       the limits, unmapped words) and ``i_status`` changing under them.
+       ``hot`` keeps to three counters, ``clears`` clears often, ``dense``
+       fires every source as often as it may with maximum frames, and
+       ``reset`` resets in mid-traffic. Every counter is read at the end
+   * - ``c1_*`` to ``c7_*``
+     - The failing cases of the counter store's design review, placed cycle
+       by cycle
+   * - ``map_reset``, ``map_access``, ``map_limits``
+     - Every word from 0x0000 to 0x21FC at reset, the map after writing all
+       ones and after a reset, four patterns and each byte strobe alone on
+       every register, and both sides of every write limit, merged words
+       included
+   * - ``spill_lock``
+     - The ring area against each spill bit and ``clk_en``, a class entering
+       spill mode at the end of the write cycle, and ``clk_en`` in the first
+       access cycle only
+   * - ``apb_back_to_back``, ``status_timing``
+     - 200 transfers with no idle cycle, and status changing in the first or
+       the second access cycle of a read
+   * - ``irq_causes``
+     - Each cause alone, the mask, write one to clear with other bits and
+       with no strobe, a cause in the first access cycle of its clear, and
+       every cause in one cycle
+   * - ``event_map``
+     - Each event field alone on each class, including ``l2s`` spilled
+       frames, which have no counter, and PFC class bits without their valid
+   * - ``counter_wrap``, ``counter_latch``
+     - Byte and frame counters through 2^64 and a carry into the high word,
+       the latched word under events and clears of other counters, a clear
+       with no strobe, and ``CNT_CLEAR`` with lane 0 unstrobed or bit 0 clear
+   * - ``unaligned``
+     - Reads and writes with address bits 1:0 not zero, which the register
+       map does not cover. The test expects ``PSLVERR``, read data 0 and no
+       effect
+
+The bench does not drive ``PENABLE`` high with ``PSEL`` low, because the
+block's assertion flags it and fails the run. A counter is never carried
+through 2^32 by events alone.
+
 Not covered yet
 ---------------
 

@@ -1,13 +1,70 @@
-// Counter store against a direct count of every event, with reads and clears meeting events.
+// Register block against its own model of the register map, APB timing, counters and interrupts.
 module tb_regs;
 
   timeunit 1ns;
   timeprecision 100ps;
 
   import gtm_pkg::*;
-  import gtm_regs_pkg::*;
 
-  typedef logic [CNT_COUNT_W-1:0] count_t;
+  typedef logic [63:0] count_t;
+  typedef logic [15:0] addr_t;
+  typedef logic [31:0] word_t;
+
+  localparam int CLASSES = 8;
+  localparam int KINDS = 36;
+  localparam int SLOTS = KINDS * CLASSES;
+
+  // Kind index of each counter, from the counter implementation table
+  localparam int K_LOCAL = 0;
+  localparam int K_SPAN = 10;
+  localparam int K_L2S = 20;
+  localparam int K_S2L = 24;
+  localparam int K_DEEP = 30;
+  localparam int K_HBM_RESP = 35;
+  localparam int P_RX_FRAMES = 0;
+  localparam int P_RX_BYTES = 1;
+  localparam int P_TX_FRAMES = 2;
+  localparam int P_TX_BYTES = 3;
+  localparam int P_RX_ERR = 4;
+  localparam int P_RUNT = 5;
+  localparam int P_GIANT = 6;
+  localparam int P_MAC_CTRL = 7;
+  localparam int P_PFC_RX = 8;
+  localparam int P_PFC_TX = 9;
+  localparam int A_ACCEPT_FRAMES = 0;
+  localparam int A_ACCEPT_BYTES = 1;
+  localparam int A_LOSSY_DROP = 2;
+  localparam int A_OVERRUN_DROP = 3;
+  localparam int A_SPILL_FRAMES = 4;
+  localparam int A_SPILL_BYTES = 5;
+  localparam int D_REFILL_FRAMES = 0;
+  localparam int D_REFILL_BYTES = 1;
+  localparam int D_HBM_ERR = 2;
+  localparam int D_HBM_LOST = 3;
+  localparam int D_SEG_DROP = 4;
+
+  // Register addresses
+  localparam addr_t A_ID = 16'h0000;
+  localparam addr_t A_LOCAL_RATE = 16'h0004;
+  localparam addr_t A_QUANTA_STEP = 16'h0008;
+  localparam addr_t A_IRQ_STATUS = 16'h0010;
+  localparam addr_t A_IRQ_ENABLE = 16'h0014;
+  localparam addr_t A_CNT_CLEAR = 16'h0018;
+  localparam addr_t A_LOCAL_PORT = 16'h0100;
+  localparam addr_t A_SPAN_PORT = 16'h0200;
+  localparam addr_t A_L2S = 16'h0300;
+  localparam addr_t A_S2L = 16'h0400;
+  localparam addr_t A_SPILL_CTRL = 16'h0500;
+  localparam addr_t A_RESERVE_CELLS = 16'h0504;
+  localparam addr_t A_FLUSH_CYCLES = 16'h0508;
+  localparam addr_t A_HBM_BASE_LO = 16'h050C;
+  localparam addr_t A_HBM_BASE_HI = 16'h0510;
+  localparam addr_t A_SEG_COUNT = 16'h0514;
+  localparam addr_t A_SPILL_CELLS = 16'h0520;
+  localparam addr_t A_REFILL_CELLS = 16'h0540;
+  localparam addr_t A_STATUS = 16'h0600;
+  localparam addr_t A_LOCAL_RX_FRAMES = 16'h1000;
+  localparam addr_t A_LOCAL_RX_BYTES = 16'h1040;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,49 +72,25 @@ module tb_regs;
   always #1 clk = ~clk;
 
   // DUT
-  logic [CNT_KINDS-1:0][NUM_CLASSES-1:0] evt_hit = '0;
-  logic [CNT_KINDS-1:0][LEN_W-1:0]       evt_bytes = '0;
-  logic                                  req_valid = 1'b0;
-  logic                                  req_clear = 1'b0;
-  logic [CNT_SLOT_W-1:0]                 req_slot = '0;
-  logic                                  clear_all = 1'b0;
-  logic                                  rd_valid;
-  count_t                                rd_count;
-
-  gtm_regs_cnt u_dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_evt_hit   (evt_hit),
-    .i_evt_bytes (evt_bytes),
-    .i_req_valid (req_valid),
-    .i_req_clear (req_clear),
-    .i_req_slot  (req_slot),
-    .i_clear_all (clear_all),
-    .o_rd_valid  (rd_valid),
-    .o_rd_count  (rd_count)
-  );
-
-  // REGISTER BLOCK
-  // The directed tests run through the APB port of the whole register block,
-  // placed cycle by cycle as the register map states.
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] paddr = '0;
-  logic [APB_DATA_W-1:0] pwdata = '0;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
-  gtm_cfg_t              cfg;
-  gtm_status_t           status = '0;
-  gtm_pfc_port_evt_t     local_evt = '0;
-  gtm_pfc_port_evt_t     span_evt = '0;
-  gtm_adm_evt_t          l2s_evt = '0;
-  gtm_adm_evt_t          s2l_evt = '0;
-  gtm_frame_evt_t        ltx_evt = '0;
-  gtm_frame_evt_t        stx_evt = '0;
-  gtm_spill_evt_t        spill_evt = '0;
-  logic                  irq;
+  logic              psel = 1'b0;
+  logic              penable = 1'b0;
+  logic              pwrite = 1'b0;
+  addr_t             paddr = '0;
+  word_t             pwdata = '0;
+  logic [3:0]        pstrb = 4'hF;
+  word_t             prdata;
+  logic              pready;
+  logic              pslverr;
+  gtm_cfg_t          cfg;
+  gtm_status_t       status = '0;
+  gtm_pfc_port_evt_t local_evt = '0;
+  gtm_pfc_port_evt_t span_evt = '0;
+  gtm_adm_evt_t      l2s_evt = '0;
+  gtm_adm_evt_t      s2l_evt = '0;
+  gtm_frame_evt_t    ltx_evt = '0;
+  gtm_frame_evt_t    stx_evt = '0;
+  gtm_spill_evt_t    spill_evt = '0;
+  logic              irq;
 
   gtm_regs u_regs (
     .i_clk       (clk),
@@ -67,7 +100,7 @@ module tb_regs;
     .i_pwrite    (pwrite),
     .i_paddr     (paddr),
     .i_pwdata    (pwdata),
-    .i_pstrb     (4'hF),
+    .i_pstrb     (pstrb),
     .o_prdata    (prdata),
     .o_pready    (pready),
     .o_pslverr   (pslverr),
@@ -83,59 +116,618 @@ module tb_regs;
     .o_irq       (irq)
   );
 
-  // Cycles since the bench started, counted at each edge
+  // RESULTS
+  int errors = 0;
+  int checks = 0;
+  int reads_checked = 0;
+  int nonzero_reads = 0;
+  int refused = 0;
   int cycle = 0;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR: cycle %0d: %s", cycle, message);
+  endtask
+
+  // REGISTER MAP OF THE MODEL
+  typedef enum {
+    ACC_NONE,
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C,
+    ACC_WO,
+    ACC_STATUS,
+    ACC_COUNTER
+  } access_e;
+
+  typedef enum {
+    LIMIT_NONE,
+    LIMIT_RATE,
+    LIMIT_PAUSE,
+    LIMIT_ALPHA,
+    LIMIT_RESERVE,
+    LIMIT_REFILL,
+    LIMIT_SEG_COUNT
+  } limit_e;
+
+  typedef struct {
+    access_e access;
+    word_t   mask;
+    word_t   reset;
+    limit_e  limit;
+    bit      ring;     // refused while the spill unit holds ring data
+  } reg_info_t;
+
+  function automatic reg_info_t info(input access_e access, input word_t mask, input word_t reset,
+                                     input limit_e limit = LIMIT_NONE, input bit ring = 1'b0);
+    reg_info_t result;
+    result.access = access;
+    result.mask   = mask;
+    result.reset  = reset;
+    result.limit  = limit;
+    result.ring   = ring;
+    return result;
+  endfunction
+
+  function automatic reg_info_t port_info(input int offset, input word_t mac_lo);
+    if (offset >= 16'h20 && offset < 16'h40) return info(ACC_RW, 32'hFFFF, 9216);
+    case (offset)
+      16'h00:  return info(ACC_RW, 32'h7777_7777, 32'h7654_3210);
+      16'h04:  return info(ACC_RW, 32'h0307, 32'h0300);
+      16'h08:  return info(ACC_RW, 32'hFFFF, 32'hFFFF, LIMIT_PAUSE);
+      16'h0C:  return info(ACC_RW, 32'hFFFF_FFFF, mac_lo);
+      16'h10:  return info(ACC_RW, 32'hFFFF, 32'h0200);
+      16'h14:  return info(ACC_RW, 32'hFF, 0);
+      default: return info(ACC_NONE, 0, 0);
+    endcase
+  endfunction
+
+  // Counter slot of an aligned counter address, or -1
+  function automatic int counter_slot(input addr_t addr);
+    int word;
+    int kind;
+    if (addr[1:0] != 0) return -1;
+    word = int'(addr) & ~4;
+    if (word == 16'h2140) return K_HBM_RESP * CLASSES;
+    if (word == 16'h2148) return K_HBM_RESP * CLASSES + 1;
+    if (word >= 16'h1000 && word < 16'h1280) kind = K_LOCAL + (word - 16'h1000) / 64;
+    else if (word >= 16'h1400 && word < 16'h1680) kind = K_SPAN + (word - 16'h1400) / 64;
+    else if (word >= 16'h1800 && word < 16'h1900) kind = K_L2S + (word - 16'h1800) / 64;
+    else if (word >= 16'h1C00 && word < 16'h1D80) kind = K_S2L + (word - 16'h1C00) / 64;
+    else if (word >= 16'h2000 && word < 16'h2140) kind = K_DEEP + (word - 16'h2000) / 64;
+    else return -1;
+    return kind * CLASSES + (word % 64) / 8;
+  endfunction
+
+  function automatic addr_t counter_addr(input int slot);
+    int kind = slot / CLASSES;
+    int cls = slot % CLASSES;
+    if (kind == K_HBM_RESP) return addr_t'(16'h2140 + 8 * cls);
+    if (kind >= K_DEEP) return addr_t'(16'h2000 + 64 * (kind - K_DEEP) + 8 * cls);
+    if (kind >= K_S2L) return addr_t'(16'h1C00 + 64 * (kind - K_S2L) + 8 * cls);
+    if (kind >= K_L2S) return addr_t'(16'h1800 + 64 * (kind - K_L2S) + 8 * cls);
+    if (kind >= K_SPAN) return addr_t'(16'h1400 + 64 * (kind - K_SPAN) + 8 * cls);
+    return addr_t'(16'h1000 + 64 * kind + 8 * cls);
+  endfunction
+
+  function automatic bit slot_mapped(input int slot);
+    return slot / CLASSES != K_HBM_RESP || slot % CLASSES < 2;
+  endfunction
+
+  function automatic reg_info_t reg_info(input addr_t addr);
+    int offset;
+    if (addr[1:0] != 0) return info(ACC_NONE, 0, 0);
+    if (counter_slot(addr) >= 0) return info(ACC_COUNTER, '1, 0);
+    if (addr >= A_LOCAL_PORT && addr < A_LOCAL_PORT + 16'h40)
+      return port_info(int'(addr - A_LOCAL_PORT), 32'h1);
+    if (addr >= A_SPAN_PORT && addr < A_SPAN_PORT + 16'h40)
+      return port_info(int'(addr - A_SPAN_PORT), 32'h2);
+    if (addr >= A_SPILL_CELLS && addr < A_SPILL_CELLS + 16'h20)
+      return info(ACC_RW, 32'h1FFF, 512);
+    if (addr >= A_REFILL_CELLS && addr < A_REFILL_CELLS + 16'h20)
+      return info(ACC_RW, 32'h1FFF, 480, LIMIT_REFILL);
+    if (addr >= 16'h0640 && addr < 16'h0680) return info(ACC_STATUS, '1, 0);
+    case (addr)
+      A_ID:            return info(ACC_RO, '1, 32'h4754_4D01);
+      A_LOCAL_RATE:    return info(ACC_RW, 32'h3, 2, LIMIT_RATE);
+      A_QUANTA_STEP:   return info(ACC_RW, 32'h7FF, 500);
+      A_IRQ_STATUS:    return info(ACC_W1C, 32'h3F, 0);
+      A_IRQ_ENABLE:    return info(ACC_RW, 32'h3F, 0);
+      A_CNT_CLEAR:     return info(ACC_WO, 32'h1, 0);
+      16'h0300:        return info(ACC_RW, 32'hFF, 32'hFF);
+      16'h0304:        return info(ACC_RW, '1, 32'h6666_6666, LIMIT_ALPHA);
+      16'h0308:        return info(ACC_RW, '1, 3840);
+      16'h030C:        return info(ACC_RW, '1, 1280);
+      16'h0318:        return info(ACC_RW, '1, 16);
+      16'h0400:        return info(ACC_RW, 32'hFF, 32'hFF);
+      16'h0404:        return info(ACC_RW, '1, 32'h6666_6666, LIMIT_ALPHA);
+      16'h0408:        return info(ACC_RW, '1, 62_000_000);
+      16'h0410:        return info(ACC_RW, 32'hFF, 100);
+      16'h0414:        return info(ACC_RW, '1, 16_384);
+      16'h0418:        return info(ACC_RW, '1, 65_536);
+      A_SPILL_CTRL:    return info(ACC_RW, 32'h1, 1);
+      A_RESERVE_CELLS: return info(ACC_RW, 32'h1FFF, 432, LIMIT_RESERVE);
+      A_FLUSH_CYCLES:  return info(ACC_RW, 32'hFFFF, 256);
+      A_HBM_BASE_LO:   return info(ACC_RW, 32'hFFFF_0000, 0, LIMIT_NONE, 1'b1);
+      A_HBM_BASE_HI:   return info(ACC_RW, 32'hFF, 0, LIMIT_NONE, 1'b1);
+      A_SEG_COUNT:     return info(ACC_RW, 32'h7FF, 1024, LIMIT_SEG_COUNT, 1'b1);
+      16'h0600, 16'h0604, 16'h0608, 16'h060C, 16'h0610, 16'h0614, 16'h0618, 16'h061C,
+      16'h0620:        return info(ACC_STATUS, '1, 0);
+      default:         return info(ACC_NONE, 0, 0);
+    endcase
+  endfunction
+
+  function automatic bit within_limit(input limit_e limit, input word_t value);
+    case (limit)
+      LIMIT_RATE:  return value[1:0] != 2'd3;
+      LIMIT_PAUSE: return value[15:0] >= 512;
+      LIMIT_ALPHA: begin
+        for (int c = 0; c < CLASSES; c++) if (value[4*c+:4] > 9) return 1'b0;
+        return 1'b1;
+      end
+      LIMIT_RESERVE:   return value[12:0] >= 314;
+      LIMIT_REFILL:    return value[12:0] >= 152;
+      LIMIT_SEG_COUNT: return value[10:0] >= 1 && value[10:0] <= 1024;
+      default:         return 1'b1;
+    endcase
+  endfunction
+
+  function automatic word_t status_word(input gtm_status_t state, input addr_t addr);
+    if (addr >= 16'h0640 && addr < 16'h0660) return state.l2s_use[(addr-16'h0640)/4];
+    if (addr >= 16'h0660 && addr < 16'h0680) return state.s2l_use[(addr-16'h0660)/4];
+    case (addr)
+      16'h0600: return {16'h0, state.span_pause, state.local_pause};
+      16'h0604: return {16'h0, state.s2l_xoff, state.l2s_xoff};
+      16'h0608: return {23'h0, state.spill_clk_en, state.spill_mode};
+      16'h060C: return 32'(state.seg_used);
+      16'h0610: return 32'(state.pool_a_free);
+      16'h0614: return 32'(state.pool_b_free);
+      16'h0618: return state.l2s_total;
+      16'h061C: return state.s2l_total;
+      default:  return state.s2l_headroom;
+    endcase
+  endfunction
+
+  // MODEL STATE
+  word_t  regs[addr_t];
+  count_t counts[SLOTS];
+  bit     latch_valid;
+  int     latch_slot;
+  word_t  latch_bits;
+  logic   irq_model;
+
+  task automatic model_reset();
+    regs.delete();
+    for (int a = 0; a < 16'h0700; a += 4) begin
+      reg_info_t entry = reg_info(addr_t'(a));
+      if (entry.access inside {ACC_RO, ACC_RW, ACC_W1C, ACC_WO}) regs[addr_t'(a)] = entry.reset;
+    end
+    foreach (counts[slot]) counts[slot] = '0;
+    latch_valid = 1'b0;
+    irq_model = 1'b0;
+  endtask
+
+  function automatic gtm_port_cfg_t port_cfg(input addr_t base);
+    gtm_port_cfg_t port;
+    for (int p = 0; p < CLASSES; p++) begin
+      port.pcp_map[p] = regs[base][4*p+:3];
+      port.drr_quantum[p] = regs[base+16'h20+addr_t'(4*p)][15:0];
+    end
+    port.default_class = regs[base+16'h04][2:0];
+    port.pfc_rx_en = regs[base+16'h04][8];
+    port.pfc_tx_en = regs[base+16'h04][9];
+    port.pause_time = regs[base+16'h08][15:0];
+    port.src_mac = {regs[base+16'h10][15:0], regs[base+16'h0C]};
+    port.strict = regs[base+16'h14][7:0];
+    return port;
+  endfunction
+
+  function automatic gtm_cfg_t expected_cfg();
+    gtm_cfg_t result;
+    result.local_rate = gtm_rate_e'(regs[A_LOCAL_RATE][1:0]);
+    result.quanta_step = regs[A_QUANTA_STEP][10:0];
+    result.local_port = port_cfg(A_LOCAL_PORT);
+    result.span_port = port_cfg(A_SPAN_PORT);
+    result.l2s.lossless = regs[16'h0300][7:0];
+    result.s2l.lossless = regs[16'h0400][7:0];
+    for (int c = 0; c < CLASSES; c++) begin
+      result.l2s.alpha[c] = regs[16'h0304][4*c+:4];
+      result.s2l.alpha[c] = regs[16'h0404][4*c+:4];
+      result.spill.spill_cells[c] = regs[A_SPILL_CELLS+addr_t'(4*c)][12:0];
+      result.spill.refill_cells[c] = regs[A_REFILL_CELLS+addr_t'(4*c)][12:0];
+    end
+    result.l2s.pool_limit = regs[16'h0308];
+    result.l2s.headroom = regs[16'h030C];
+    result.l2s.span_km = '0;
+    result.l2s.hdrm_extra = '0;
+    result.l2s.xon_delta = regs[16'h0318];
+    result.s2l.pool_limit = regs[16'h0408];
+    result.s2l.headroom = '0;
+    result.s2l.span_km = regs[16'h0410][7:0];
+    result.s2l.hdrm_extra = regs[16'h0414];
+    result.s2l.xon_delta = regs[16'h0418];
+    result.spill.enable = regs[A_SPILL_CTRL][0];
+    result.spill.reserve_cells = regs[A_RESERVE_CELLS][12:0];
+    result.spill.flush_cycles = regs[A_FLUSH_CYCLES][15:0];
+    result.spill.hbm_base = {regs[A_HBM_BASE_HI][7:0], regs[A_HBM_BASE_LO][31:16], 16'h0};
+    result.spill.seg_count = regs[A_SEG_COUNT][10:0];
+    return result;
+  endfunction
+
+  // Counter increments of the events presented in this cycle
+  count_t     add[SLOTS];
+  int         clear_slot[$];
+  bit         clear_all;
+  logic [5:0] w1c;
+
+  function automatic void port_events(input gtm_pfc_port_evt_t port, input gtm_frame_evt_t tx,
+                                      input int base);
+    if (port.rx_frame.valid) begin
+      add[(base+P_RX_FRAMES)*CLASSES+port.rx_frame.cls] += 1;
+      add[(base+P_RX_BYTES)*CLASSES+port.rx_frame.cls] += port.rx_frame.bytes;
+    end
+    if (tx.valid) begin
+      add[(base+P_TX_FRAMES)*CLASSES+tx.cls] += 1;
+      add[(base+P_TX_BYTES)*CLASSES+tx.cls] += tx.bytes;
+    end
+    if (port.rx_err.valid) add[(base+P_RX_ERR)*CLASSES+port.rx_err.cls] += 1;
+    if (port.runt.valid) add[(base+P_RUNT)*CLASSES+port.runt.cls] += 1;
+    if (port.giant.valid) add[(base+P_GIANT)*CLASSES+port.giant.cls] += 1;
+    if (port.mac_ctrl.valid) add[(base+P_MAC_CTRL)*CLASSES+port.mac_ctrl.cls] += 1;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (port.pfc_valid && port.pfc_class[c]) add[(base+P_PFC_RX)*CLASSES+c] += 1;
+      if (port.tx_pfc_valid && port.tx_pfc_class[c]) add[(base+P_PFC_TX)*CLASSES+c] += 1;
+    end
+  endfunction
+
+  function automatic void adm_events(input gtm_adm_evt_t adm, input int base, input bit deep);
+    if (adm.accept.valid) begin
+      add[(base+A_ACCEPT_FRAMES)*CLASSES+adm.accept.cls] += 1;
+      add[(base+A_ACCEPT_BYTES)*CLASSES+adm.accept.cls] += adm.accept.bytes;
+    end
+    if (adm.lossy_drop.valid) add[(base+A_LOSSY_DROP)*CLASSES+adm.lossy_drop.cls] += 1;
+    if (adm.overrun_drop.valid) add[(base+A_OVERRUN_DROP)*CLASSES+adm.overrun_drop.cls] += 1;
+    if (deep && adm.spilled.valid) begin
+      add[(base+A_SPILL_FRAMES)*CLASSES+adm.spilled.cls] += 1;
+      add[(base+A_SPILL_BYTES)*CLASSES+adm.spilled.cls] += adm.spilled.bytes;
+    end
+  endfunction
+
+  function automatic void deep_events(input gtm_spill_evt_t deep);
+    if (deep.refilled.valid) begin
+      add[(K_DEEP+D_REFILL_FRAMES)*CLASSES+deep.refilled.cls] += 1;
+      add[(K_DEEP+D_REFILL_BYTES)*CLASSES+deep.refilled.cls] += deep.refilled.bytes;
+    end
+    if (deep.hbm_err.valid) add[(K_DEEP+D_HBM_ERR)*CLASSES+deep.hbm_err.cls] += 1;
+    if (deep.lost.valid) add[(K_DEEP+D_HBM_LOST)*CLASSES+deep.lost.cls] += 1;
+    if (deep.seg_drop.valid) add[(K_DEEP+D_SEG_DROP)*CLASSES+deep.seg_drop.cls] += 1;
+    if (deep.wr_err) add[K_HBM_RESP*CLASSES] += 1;
+    if (deep.rd_err) add[K_HBM_RESP*CLASSES+1] += 1;
+  endfunction
+
+  function automatic logic [5:0] irq_causes();
+    logic [5:0] cause;
+    cause[0] = l2s_evt.overrun_drop.valid;
+    cause[1] = s2l_evt.overrun_drop.valid;
+    cause[2] = spill_evt.wr_err;
+    cause[3] = spill_evt.rd_err || spill_evt.hbm_err.valid;
+    cause[4] = spill_evt.seg_drop.valid;
+    cause[5] = spill_evt.lost.valid;
+    return cause;
+  endfunction
+
+  // APB MONITOR AND MODEL UPDATE
+  // At each edge the model first compares what the block shows in the
+  // closing cycle, then applies that cycle's access, clears and events.
+  int     access_cycles = 0;
+  bit     rst_seen = 1'b0;
+  bit     rst_held = 1'b0;
+  bit     expect_valid = 1'b0;
+  word_t  expect_rdata;
+  bit     expect_err;
+  int     expect_waits;
+  bit     expect_write;
+  addr_t  expect_addr;
+  bit     last_err;
+  word_t  last_rdata;
+  int     last_waits;
+  int     transfers = 0;
+
+  function automatic void predict_access();
+    reg_info_t entry = reg_info(paddr);
+    word_t     merged;
+    int        slot;
+    expect_valid = 1'b1;
+    expect_write = pwrite;
+    expect_addr  = paddr;
+    expect_rdata = '0;
+    expect_err   = 1'b0;
+    expect_waits = (entry.access == ACC_COUNTER && !pwrite) ? 4 : 1;
+    slot = counter_slot(paddr);
+    if (!pwrite) begin
+      case (entry.access)
+        ACC_NONE:   expect_err = 1'b1;
+        ACC_RO, ACC_RW, ACC_W1C: expect_rdata = regs[paddr] & entry.mask;
+        ACC_STATUS: expect_rdata = status_word(status, paddr);
+        ACC_COUNTER: begin
+          if (!paddr[2]) begin
+            expect_rdata = counts[slot][31:0];
+            latch_valid  = 1'b1;
+            latch_slot   = slot;
+            latch_bits   = counts[slot][63:32];
+          end else if (latch_valid && latch_slot == slot) begin
+            expect_rdata = latch_bits;
+          end else begin
+            expect_rdata = counts[slot][63:32];
+          end
+        end
+        default: ;
+      endcase
+      return;
+    end
+    case (entry.access)
+      ACC_NONE, ACC_RO, ACC_STATUS: expect_err = 1'b1;
+      ACC_COUNTER: clear_slot.push_back(slot);
+      ACC_W1C: w1c = 6'(merge(32'h0, pwdata, pstrb) & entry.mask);
+      ACC_WO: clear_all = (merge(32'h0, pwdata, pstrb) & entry.mask) != 0;
+      ACC_RW: begin
+        merged = merge(regs[paddr], pwdata, pstrb) & entry.mask;
+        if (!within_limit(entry.limit, merged)) expect_err = 1'b1;
+        else if (entry.ring && (status.spill_mode != 0 || status.spill_clk_en)) expect_err = 1'b1;
+        else regs[paddr] = merged;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic word_t merge(input word_t old_value, input word_t data, input logic [3:0] strb);
+    word_t result = old_value;
+    for (int lane = 0; lane < 4; lane++) if (strb[lane]) result[8*lane+:8] = data[8*lane+:8];
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [5:0] irq_next;
+    gtm_cfg_t   want;
+    cycle++;
+
+    if (!rst_n) begin
+      if (pready !== 1'b0 && (rst_held || (psel && penable))) fail("PREADY high in reset");
+      model_reset();
+      rst_seen = 1'b1;
+      rst_held = 1'b1;
+      access_cycles = 0;
+      expect_valid = 1'b0;
+    end else if (rst_seen) begin
+      rst_held = 1'b0;
+
+      // OUTPUTS OF THE CLOSING CYCLE
+      want = expected_cfg();
+      checks++;
+      if (cfg !== want) fail($sformatf("o_cfg %h, expected %h", cfg, want));
+      if (irq !== irq_model) fail($sformatf("o_irq %b, expected %b", irq, irq_model));
+
+      // APB ACCESS
+      clear_all = 1'b0;
+      w1c = '0;
+      clear_slot.delete();
+      irq_next = 6'(regs[A_IRQ_STATUS] & regs[A_IRQ_ENABLE]);
+      if (psel && penable) begin
+        if (access_cycles == 0) predict_access();
+        access_cycles++;
+        if (pready) begin
+          transfers++;
+          checks++;
+          last_err = pslverr;
+          last_rdata = prdata;
+          last_waits = access_cycles - 1;
+          if (last_waits != expect_waits)
+            fail($sformatf("%s %h took %0d wait states, expected %0d", expect_write ? "write" : "read",
+                           expect_addr, last_waits, expect_waits));
+          if (pslverr !== expect_err)
+            fail($sformatf("%s %h PSLVERR %b, expected %b", expect_write ? "write" : "read",
+                           expect_addr, pslverr, expect_err));
+          if (expect_err) refused++;
+          if (!expect_write) begin
+            reads_checked++;
+            if (expect_rdata != 0) nonzero_reads++;
+            if (prdata !== expect_rdata)
+              fail($sformatf("read %h returned %h, expected %h", expect_addr, prdata, expect_rdata));
+          end
+          access_cycles = 0;
+          expect_valid = 1'b0;
+        end else if (access_cycles > 8) begin
+          fail($sformatf("transfer at %h never ends", paddr));
+          access_cycles = 0;
+        end
+      end else if (penable) begin
+        access_cycles = 0;
+      end
+
+      // CLEARS, THEN THE EVENTS OF THE CYCLE
+      foreach (add[slot]) add[slot] = '0;
+      port_events(local_evt, ltx_evt, K_LOCAL);
+      port_events(span_evt, stx_evt, K_SPAN);
+      adm_events(l2s_evt, K_L2S, 1'b0);
+      adm_events(s2l_evt, K_S2L, 1'b1);
+      deep_events(spill_evt);
+      if (clear_all) begin
+        foreach (counts[slot]) counts[slot] = '0;
+        latch_valid = 1'b0;
+      end
+      foreach (clear_slot[i]) begin
+        counts[clear_slot[i]] = '0;
+        if (latch_slot == clear_slot[i]) latch_valid = 1'b0;
+      end
+      foreach (counts[slot]) counts[slot] += add[slot];
+
+      // INTERRUPT
+      regs[A_IRQ_STATUS] = (regs[A_IRQ_STATUS] & ~32'(w1c)) | 32'(irq_causes());
+      irq_model = |irq_next;
+    end
+  end
 
   // APB MASTER
-  // Every task starts and ends just after a clock edge. The cycle in which a
-  // transfer is called is its setup phase, and a transfer called right after
-  // another follows it with no idle cycle.
+  // Tasks start and end just after an edge. The cycle in which a transfer is
+  // called is its setup phase, so transfers called in a row follow each other
+  // with PSEL held high and no idle cycle.
   task automatic next_cycle();
     @(posedge clk);
     #0.1;
   endtask
 
-  task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
-                              input logic [APB_DATA_W-1:0] data,
-                              output logic [APB_DATA_W-1:0] rdata);
+  task automatic apb(input bit write, input addr_t addr, input word_t data = '0,
+                     input logic [3:0] strb = 4'hF);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
     paddr   = addr;
     pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
     next_cycle();
     penable = 1'b1;
-    while (!pready) next_cycle();
-    rdata = prdata;
-    if (pslverr) begin
-      errors++;
-      $display("ERROR: PSLVERR on %h", addr);
-    end
+    for (int wait_count = 0; wait_count < 12 && !pready; wait_count++) next_cycle();
     next_cycle();
     psel    = 1'b0;
     penable = 1'b0;
   endtask
 
-  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
-    logic [APB_DATA_W-1:0] unused;
-    apb_transfer(1'b1, addr, data, unused);
+  task automatic apb_read(input addr_t addr);
+    apb(1'b0, addr);
   endtask
 
-  task automatic apb_check(input string what, input logic [APB_ADDR_W-1:0] addr,
-                           input logic [APB_DATA_W-1:0] expected);
-    logic [APB_DATA_W-1:0] rdata;
-    apb_transfer(1'b0, addr, '0, rdata);
-    reads_checked++;
-    if (expected != 0) nonzero_reads++;
-    if (rdata !== expected) begin
-      errors++;
-      $display("ERROR: %s: read %h returned %h, expected %h", what, addr, rdata, expected);
+  task automatic apb_write(input addr_t addr, input word_t data, input logic [3:0] strb = 4'hF);
+    apb(1'b1, addr, data, strb);
+  endtask
+
+  // Low word then high word of a counter, with the model checking both
+  task automatic read_counter(input addr_t addr);
+    apb_read(addr);
+    apb_read(addr + 16'h4);
+  endtask
+
+  task automatic expect_refused(input string what, input bit refusal);
+    checks++;
+    if (last_err !== refusal) fail($sformatf("%s: PSLVERR %b, the case needs %b", what, last_err, refusal));
+  endtask
+
+  // The model must predict a count the case can name, or the case does not
+  // reach its point.
+  task automatic expect_model(input string what, input addr_t addr, input count_t value);
+    int slot = counter_slot(addr);
+    checks++;
+    if (counts[slot] !== value) fail($sformatf("%s: model holds %h, the case needs %h", what, counts[slot], value));
+  endtask
+
+  // Counter preset. APB can only clear a counter, so the word is replaced in
+  // the simulation model of the counter register file (slot 8k + c) and in
+  // the store's own checking copy. The clear first sets the live bit and must
+  // have left the fold pipeline, and the slot must be quiet meanwhile.
+  task automatic preset_counter(input addr_t addr, input count_t value);
+    int slot = counter_slot(addr);
+    apb_write(addr, '0);
+    repeat (12) next_cycle();
+    @(posedge clk);
+    u_regs.u_cnt.u_rf.mem[slot] = value;
+    u_regs.u_cnt.model_r[slot] = value;
+    counts[slot] = value;
+    #0.1;
+    next_cycle();
+  endtask
+
+  // EVENT SOURCES
+  // Each source reports at most one event a cycle. A byte source carries one
+  // beat a cycle, so after a frame of B bytes its next frame comes
+  // ceil(B / 64) cycles later at the earliest.
+  localparam int SOURCES = 12;
+  int  beats_left[SOURCES];
+  int  event_percent = 30;
+  int  max_bytes = MAX_FRAME_BYTES;
+  bit  one_class = 1'b0;
+  bit  random_events = 1'b0;
+
+  function automatic gtm_frame_evt_t frame_event(input int source, input bit byte_source);
+    gtm_frame_evt_t frame;
+    frame = '0;
+    if (beats_left[source] > 1) begin
+      beats_left[source]--;
+      return frame;
     end
+    if ($urandom_range(99) >= event_percent) return frame;
+    frame.valid = 1'b1;
+    frame.cls = one_class ? CLASS_W'(source) : CLASS_W'($urandom_range(CLASSES - 1));
+    frame.bytes = one_class ? LEN_W'(max_bytes) : LEN_W'($urandom_range(max_bytes, 1));
+    if (byte_source) beats_left[source] = (int'(frame.bytes) + BEAT_BYTES - 1) / BEAT_BYTES;
+    return frame;
+  endfunction
+
+  function automatic gtm_frame_evt_t any_event();
+    gtm_frame_evt_t frame;
+    frame = '0;
+    if ($urandom_range(99) >= event_percent) return frame;
+    frame.valid = 1'b1;
+    frame.cls = one_class ? CLASS_W'(7) : CLASS_W'($urandom_range(CLASSES - 1));
+    frame.bytes = LEN_W'($urandom_range(MAX_FRAME_BYTES, 1));
+    return frame;
+  endfunction
+
+  function automatic gtm_pfc_port_evt_t port_event(input int first_source);
+    gtm_pfc_port_evt_t port;
+    port.rx_frame = frame_event(first_source, 1'b1);
+    port.rx_err = any_event();
+    port.runt = any_event();
+    port.giant = any_event();
+    port.mac_ctrl = any_event();
+    port.pfc_valid = $urandom_range(99) < event_percent;
+    port.pfc_class = port.pfc_valid ? (one_class ? '1 : CLASSES'($urandom)) : '0;
+    port.tx_pfc_valid = $urandom_range(99) < event_percent;
+    port.tx_pfc_class = port.tx_pfc_valid ? (one_class ? '1 : CLASSES'($urandom)) : '0;
+    return port;
+  endfunction
+
+  function automatic gtm_adm_evt_t adm_event(input int first_source);
+    gtm_adm_evt_t adm;
+    adm.accept = frame_event(first_source, 1'b1);
+    adm.lossy_drop = any_event();
+    adm.overrun_drop = $urandom_range(99) < 10 ? any_event() : '0;
+    adm.spilled = frame_event(first_source + 1, 1'b1);
+    return adm;
+  endfunction
+
+  task automatic drive_random_events();
+    local_evt = port_event(0);
+    span_evt = port_event(1);
+    ltx_evt = frame_event(2, 1'b1);
+    stx_evt = frame_event(3, 1'b1);
+    l2s_evt = adm_event(4);
+    s2l_evt = adm_event(6);
+    spill_evt.refilled = frame_event(8, 1'b1);
+    spill_evt.hbm_err = $urandom_range(99) < 20 ? any_event() : '0;
+    spill_evt.lost = $urandom_range(99) < 20 ? any_event() : '0;
+    spill_evt.seg_drop = $urandom_range(99) < 20 ? any_event() : '0;
+    spill_evt.wr_err = $urandom_range(99) < event_percent / 4;
+    spill_evt.rd_err = $urandom_range(99) < event_percent / 4;
   endtask
 
-  // EVENTS OF THE REGISTER BLOCK
+  task automatic quiet_events();
+    local_evt = '0;
+    span_evt = '0;
+    ltx_evt = '0;
+    stx_evt = '0;
+    l2s_evt = '0;
+    s2l_evt = '0;
+    spill_evt = '0;
+  endtask
+
+  // Status moves under the transfers, in any access cycle
+  always @(posedge clk) begin
+    #0.05;
+    if (random_events) begin
+      drive_random_events();
+      random_status();
+    end
+  end
+
   // One frame on local RX in the current cycle, removed after the next edge
   task automatic local_rx(input int cls, input int bytes);
     local_evt.rx_frame.valid = 1'b1;
@@ -145,237 +737,186 @@ module tb_regs;
     local_evt.rx_frame.valid = 1'b0;
   endtask
 
-  // Frames on local RX in consecutive cycles, one class each, in turn
   task automatic local_rx_frames(input int frames, input int first_class, input int classes);
     for (int frame = 0; frame < frames; frame++) begin
-      local_rx((first_class + frame % classes) % NUM_CLASSES, BEAT_BYTES);
+      local_rx((first_class + frame % classes) % CLASSES, BEAT_BYTES);
     end
   endtask
 
-  // Past one sweep period every delta has been folded into its word.
-  task automatic wait_sweep();
-    repeat (CNT_SLOTS * 2) next_cycle();
+  // SETTINGS
+  string test;
+  int    seed = 1;
+  int    cycles = 20000;
+  int    hot_slots = 0;        // transfers use only this many counters, 0 for all
+  int    clear_percent = 15;
+  int    clear_all_percent = 2;
+  int    config_percent = 15;
+  int    idle_max = 3;
+
+  // RANDOM TRANSFERS
+  function automatic int pick_slot();
+    int slot;
+    do begin
+      slot = (hot_slots > 0) ? ($urandom_range(hot_slots - 1) * 37) % SLOTS : $urandom_range(SLOTS - 1);
+    end while (!slot_mapped(slot));
+    return slot;
+  endfunction
+
+  function automatic addr_t pick_register();
+    addr_t addr;
+    reg_info_t entry;
+    do begin
+      addr = addr_t'($urandom_range(16'h067C / 4) * 4);
+      entry = reg_info(addr);
+    end while (entry.access == ACC_NONE && $urandom_range(9) != 0);
+    return addr;
+  endfunction
+
+  // Values near the limits, so that refused and accepted writes both come up
+  function automatic word_t pick_value(input addr_t addr);
+    reg_info_t entry = reg_info(addr);
+    case (entry.limit)
+      LIMIT_PAUSE:     return 32'($urandom_range(600, 450));
+      LIMIT_RESERVE:   return 32'($urandom_range(340, 290));
+      LIMIT_REFILL:    return 32'($urandom_range(170, 140));
+      LIMIT_SEG_COUNT: return $urandom_range(3) == 0 ? 32'h0 : 32'($urandom_range(1030, 1000));
+      LIMIT_ALPHA: begin
+        word_t value;
+        for (int c = 0; c < CLASSES; c++) value[4*c+:4] = 4'($urandom_range(9 + ($urandom_range(7) == 0)));
+        return value;
+      end
+      default: return $urandom;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] pick_strobe();
+    return $urandom_range(2) == 0 ? 4'($urandom) : 4'hF;
+  endfunction
+
+  task automatic random_transfer();
+    int choice = $urandom_range(99);
+    int slot = pick_slot();
+    addr_t addr = counter_addr(slot);
+    if (choice < clear_all_percent) begin
+      apb_write(A_CNT_CLEAR, $urandom_range(3) == 0 ? $urandom : 32'h1, pick_strobe());
+    end else if (choice < clear_all_percent + clear_percent) begin
+      apb_write(addr + ($urandom_range(1) ? 16'h4 : 16'h0), $urandom, 4'($urandom));
+    end else if (choice < clear_all_percent + clear_percent + config_percent) begin
+      addr = pick_register();
+      if (addr == A_CNT_CLEAR) addr = A_IRQ_STATUS;
+      if ($urandom_range(1)) apb_write(addr, pick_value(addr), pick_strobe());
+      else apb_read(addr);
+    end else if (choice < 60) begin
+      read_counter(addr);
+    end else if (choice < 75) begin
+      apb_read(addr + 16'h4);
+    end else begin
+      apb_read(addr);
+    end
   endtask
 
-  // Waits until the sweep offers the given slot in the current cycle.
+  function automatic void random_status();
+    if ($urandom_range(7) == 0) new_status();
+  endfunction
+
+  function automatic void new_status();
+    status = '0;
+    status.local_pause = CLASSES'($urandom);
+    status.span_pause = CLASSES'($urandom);
+    status.l2s_xoff = CLASSES'($urandom);
+    status.s2l_xoff = CLASSES'($urandom);
+    status.spill_mode = $urandom_range(1) ? CLASSES'($urandom) : '0;
+    status.spill_clk_en = $urandom_range(1);
+    for (int c = 0; c < CLASSES; c++) begin
+      status.l2s_use[c] = $urandom;
+      status.s2l_use[c] = $urandom;
+    end
+    status.l2s_total = $urandom;
+    status.s2l_total = $urandom;
+    status.s2l_headroom = $urandom;
+    status.pool_a_free = CELL_CNT_W'($urandom);
+    status.pool_b_free = CELL_CNT_W'($urandom);
+    status.seg_used = SEG_CNT_W'($urandom);
+  endfunction
+
+  task automatic run_traffic();
+    int start = cycle;
+    random_events = 1'b1;
+    while (cycle - start < cycles) begin
+      random_transfer();
+      repeat ($urandom_range(idle_max)) next_cycle();
+    end
+    random_events = 1'b0;
+    next_cycle();
+    quiet_events();
+  endtask
+
+  task automatic read_all_counters();
+    repeat (4) next_cycle();
+    for (int slot = 0; slot < SLOTS; slot++) if (slot_mapped(slot)) read_counter(counter_addr(slot));
+  endtask
+
+  // Reset for 16 cycles with a transfer held in its access phase, which must
+  // not complete, then a transfer whose setup phase is the first cycle after.
+  task automatic reset_block();
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b1;
+    pwrite  = 1'b1;
+    paddr   = A_IRQ_ENABLE;
+    pwdata  = '1;
+    repeat (16) next_cycle();
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+  endtask
+
+  // DIRECTED CASES OF THE COUNTER STORE
+  // Cycle names follow the counter store's design review: c1 is a setup
+  // phase and c2 the first access cycle (F0). The sweep position is read from
+  // the store only to place the case, never for an expected value.
+  task automatic wait_sweep();
+    repeat (SLOTS * 2) next_cycle();
+  endtask
+
   task automatic wait_sweep_at(input int slot);
     while (int'(u_regs.u_cnt.sweep_r) != slot) next_cycle();
   endtask
 
   task automatic expect_sweep_at(input string what, input int slot);
-    if (int'(u_regs.u_cnt.sweep_r) != slot) begin
-      errors++;
-      $display("ERROR: %s: sweep offers slot %0d in cycle %0d, the case needs %0d", what,
-               u_regs.u_cnt.sweep_r, cycle, slot);
-    end
+    checks++;
+    if (int'(u_regs.u_cnt.sweep_r) != slot)
+      fail($sformatf("%s: sweep offers slot %0d, the case needs %0d", what, u_regs.u_cnt.sweep_r, slot));
   endtask
 
-  // A count near 2^32 takes far too many events to reach, so the word is
-  // preset by forcing the fold sum of a high-word read, with no events
-  // anywhere so that no other fold passes F2 meanwhile. A high-word read
-  // leaves the latch alone. The store's own reference count of the slot is
-  // forced to the same value, or its write check would fire. Only the slots
-  // of LOCAL_RX_FRAMES[0] and LOCAL_RX_BYTES[0] are preset.
-  task automatic preset_counter(input logic [APB_ADDR_W-1:0] addr, input count_t value);
-    logic [APB_DATA_W-1:0] unused;
-    force u_regs.u_cnt.f3_sum_nxt = value;
-    if (addr == 16'h1000) force u_regs.u_cnt.model_r[0] = value;
-    else force u_regs.u_cnt.model_r[8] = value;
-    apb_transfer(1'b0, addr + 16'h4, '0, unused);
-    release u_regs.u_cnt.f3_sum_nxt;
-    if (addr == 16'h1000) release u_regs.u_cnt.model_r[0];
-    else release u_regs.u_cnt.model_r[8];
-  endtask
-
-  // SETTINGS
-  string test;              // stimulus mode
-  int    seed = 1;
-  int    cycles = 20000;
-  int    event_percent = 30;  // chance of an event on each kind in a cycle
-  int    max_bytes = MAX_FRAME_BYTES;
-  int    hot_slots = 0;       // requests use only this many slots, 0 for all
-  int    clear_percent = 20;
-  int    clear_all_percent = 2;
-  int    idle_max = 3;        // extra cycles between requests
-  bit    one_class = 1'b0;    // every event of a kind on one class, all classes of PFC
-
-  // REFERENCE
-  // The count of every slot, changed at the clock edge exactly as the
-  // specification states: a clear first, then the events of the same cycle.
-  count_t model[CNT_SLOTS];
-  int     errors = 0;
-  int     reads_checked = 0;
-  int     nonzero_reads = 0;
-
-  function automatic bit mapped(int slot);
-    return !((slot / NUM_CLASSES == BASE_HBM_RESP) && (slot % NUM_CLASSES >= HBM_RESP_CLASSES));
-  endfunction
-
-  function automatic count_t increment(int slot);
-    int kind = slot / NUM_CLASSES;
-    if (!evt_hit[kind][slot%NUM_CLASSES]) return '0;
-    return CNT_BYTE_KINDS[kind] ? count_t'(evt_bytes[kind]) : count_t'(1);
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      foreach (model[slot]) model[slot] = '0;
-    end else begin
-      for (int slot = 0; slot < CNT_SLOTS; slot++) begin
-        if (clear_all || (req_valid && req_clear && req_slot == CNT_SLOT_W'(slot))) model[slot] = '0;
-        model[slot] += increment(slot);
-      end
-    end
-  end
-
-  // STIMULUS
-  // Events are driven after each edge. Only mapped kinds and classes fire. A
-  // byte source carries one beat a cycle, so after a frame of B bytes its next
-  // frame ends ceil(B / 64) cycles later at the earliest.
-  int beats_left[CNT_KINDS];
-
-  task automatic drive_events();
-    for (int kind = 0; kind < CNT_KINDS; kind++) begin
-      evt_bytes[kind] = one_class ? LEN_W'(max_bytes)
-                                  : LEN_W'($urandom_range(max_bytes, MIN_FRAME_BYTES));
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        evt_hit[kind][cls] = 1'b0;
-      end
-      if (beats_left[kind] > 1) begin
-        beats_left[kind]--;
-      end else if ($urandom_range(99) < event_percent) begin
-        if (CNT_BYTE_KINDS[kind]) beats_left[kind] = (int'(evt_bytes[kind]) + BEAT_BYTES - 1) / BEAT_BYTES;
-        if (kind == BASE_LOCAL + KIND_PFC_RX || kind == BASE_LOCAL + KIND_PFC_TX
-            || kind == BASE_SPAN + KIND_PFC_RX || kind == BASE_SPAN + KIND_PFC_TX) begin
-          evt_hit[kind] = one_class ? '1 : NUM_CLASSES'($urandom);
-        end else if (kind == BASE_HBM_RESP) begin
-          if (one_class) evt_hit[kind][HBM_RESP_CLASSES-1:0] = '1;
-          else evt_hit[kind][$urandom_range(HBM_RESP_CLASSES - 1)] = 1'b1;
-        end else begin
-          evt_hit[kind][one_class ? kind % NUM_CLASSES : $urandom_range(NUM_CLASSES - 1)] = 1'b1;
-        end
-      end
-    end
-  endtask
-
-  function automatic int pick_slot();
-    int slot;
-    do begin
-      slot = (hot_slots > 0) ? ($urandom_range(hot_slots - 1) * 37) % CNT_SLOTS
-                             : $urandom_range(CNT_SLOTS - 1);
-      if (!mapped(slot)) slot = BASE_HBM_RESP * NUM_CLASSES;
-    end while (!mapped(slot));
-    return slot;
-  endfunction
-
-  // A read's count is the model's count as the request is presented, before
-  // the events of that cycle.
-  count_t expect_q[$];
-  int     slot_q[$];
-
-  always @(posedge clk) begin
-    if (rst_n && rd_valid) begin
-      if (expect_q.size() == 0) begin
-        errors++;
-        $display("ERROR: count returned with no read pending");
-      end else begin
-        automatic count_t expected = expect_q.pop_front();
-        automatic int     slot = slot_q.pop_front();
-        reads_checked++;
-        if (expected != 0) nonzero_reads++;
-        if (rd_count !== expected) begin
-          errors++;
-          if (errors < 10) $display("ERROR: slot %0d read %0d, expected %0d", slot, rd_count, expected);
-        end
-      end
-    end
-  end
-
-  task automatic run_traffic();
-    int wait_cycles = 0;
-    for (int cycle = 0; cycle < cycles; cycle++) begin
-      @(posedge clk);
-      #0.1;
-      drive_events();
-      req_valid = 1'b0;
-      clear_all = 1'b0;
-      if (wait_cycles > 0) begin
-        wait_cycles--;
-      end else begin
-        int choice = $urandom_range(99);
-        if (choice < clear_all_percent) begin
-          clear_all = 1'b1;
-        end else begin
-          req_valid = 1'b1;
-          req_slot  = CNT_SLOT_W'(pick_slot());
-          req_clear = choice < clear_all_percent + clear_percent;
-          if (!req_clear) begin
-            expect_q.push_back(model[req_slot]);
-            slot_q.push_back(int'(req_slot));
-          end
-        end
-        // An APB transfer lasts three cycles at least
-        wait_cycles = 2 + $urandom_range(idle_max);
-      end
-    end
-    @(posedge clk);
-    #0.1;
-    evt_hit   = '0;
-    req_valid = 1'b0;
-    clear_all = 1'b0;
-  endtask
-
-  // Every mapped counter is read once at the end, with no events.
-  task automatic read_all();
-    repeat (2) @(posedge clk);
-    for (int slot = 0; slot < CNT_SLOTS; slot++) begin
-      if (!mapped(slot)) continue;
-      @(posedge clk);
-      #0.1;
-      req_valid = 1'b1;
-      req_clear = 1'b0;
-      req_slot  = CNT_SLOT_W'(slot);
-      expect_q.push_back(model[slot]);
-      slot_q.push_back(slot);
-      @(posedge clk);
-      #0.1;
-      req_valid = 1'b0;
-      @(posedge clk);
-    end
-    repeat (8) @(posedge clk);
-  endtask
-
-  // DIRECTED CASES
-  // Each case is one of the design review's failing cases for the counter
-  // store, with the outcome the register map gives for it. Cycle names follow
-  // the review: c1 is a setup phase and c2 the first access cycle (F0).
   task automatic case_c1_clear_read();
     local_rx_frames(100, 0, 1);
     wait_sweep();
-    apb_check("C1 word before the clear", 16'h1000, 100);
-    apb_write(16'h1000, '0);
-    apb_check("C1 read three cycles after its clear", 16'h1000, 0);
-    apb_check("C1 high word", 16'h1004, 0);
+    expect_model("C1 before the clear", A_LOCAL_RX_FRAMES, 100);
+    apb_read(A_LOCAL_RX_FRAMES);
+    apb_write(A_LOCAL_RX_FRAMES, '0);
+    read_counter(A_LOCAL_RX_FRAMES);
   endtask
 
   task automatic case_c1_clear_sweep();
     local_rx_frames(100, 0, 1);
     wait_sweep();
-    wait_sweep_at(CNT_SLOTS - 2);
+    wait_sweep_at(SLOTS - 2);
     fork
-      apb_write(16'h1000, '0);
+      apb_write(A_LOCAL_RX_FRAMES, '0);
       begin
         next_cycle();
         next_cycle();
-        expect_sweep_at("C1 sweep waits in c2", CNT_SLOTS - 1);
+        expect_sweep_at("C1 sweep waits in c2", SLOTS - 1);
         local_rx(0, BEAT_BYTES);
         expect_sweep_at("C1 sweep offers the cleared slot in c4", 0);
       end
     join
     repeat (8) next_cycle();
-    apb_check("C1 sweep fold two cycles after a clear", 16'h1000, 1);
+    expect_model("C1 the event after the clear", A_LOCAL_RX_FRAMES, 1);
+    read_counter(A_LOCAL_RX_FRAMES);
     wait_sweep();
-    apb_check("C1 after a further sweep", 16'h1000, 1);
+    read_counter(A_LOCAL_RX_FRAMES);
   endtask
 
   task automatic case_c2_clear_all_fold();
@@ -386,14 +927,13 @@ module tb_regs;
     wait_sweep_at(0);
     next_cycle();
     fork
-      apb_write(16'h0018, 32'h1);
+      apb_write(A_CNT_CLEAR, 32'h1);
       begin
         next_cycle();
+        checks++;
         if (!(u_regs.u_cnt.f1_valid_r && u_regs.u_cnt.f1_slot_r == 1
-              && u_regs.u_cnt.f2_valid_r && u_regs.u_cnt.f2_slot_r == 0)) begin
-          errors++;
-          $display("ERROR: C2 folds of slots 0 and 1 are not in F2 and F1 at the clear");
-        end
+              && u_regs.u_cnt.f2_valid_r && u_regs.u_cnt.f2_slot_r == 0))
+          fail("C2 folds of slots 0 and 1 are not in F2 and F1 at the clear");
         next_cycle();
         local_rx(0, BEAT_BYTES);
         local_rx(1, BEAT_BYTES);
@@ -401,209 +941,615 @@ module tb_regs;
       end
     join
     repeat (8) next_cycle();
-    apb_check("C2 fold in F2 at the clear", 16'h1000, 2);
-    apb_check("C2 fold in F2 at the clear, high word", 16'h1004, 0);
-    apb_check("C2 fold in F1 at the clear", 16'h1008, 1);
-    apb_check("C2 fold in F1 at the clear, high word", 16'h100C, 0);
+    expect_model("C2 slot 0 after the clear", A_LOCAL_RX_FRAMES, 2);
+    read_counter(A_LOCAL_RX_FRAMES);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h8);
     wait_sweep();
-    apb_check("C2 after a further sweep", 16'h1000, 2);
-    apb_check("C2 after a further sweep", 16'h1008, 1);
+    read_counter(A_LOCAL_RX_FRAMES);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h8);
   endtask
 
   task automatic case_c3_clear_event();
     local_rx_frames(5, 0, 1);
     fork
-      apb_write(16'h0018, 32'h1);
+      apb_write(A_CNT_CLEAR, 32'h1);
       begin
         next_cycle();
         local_rx(0, 100);
       end
     join
-    apb_check("C3 event in the first cycle of a clear of every counter", 16'h1000, 1);
-    apb_check("C3 its bytes", 16'h1040, 100);
+    expect_model("C3 event in the clear cycle", A_LOCAL_RX_FRAMES, 1);
+    read_counter(A_LOCAL_RX_FRAMES);
+    read_counter(A_LOCAL_RX_BYTES);
     local_rx_frames(5, 1, 1);
     fork
-      apb_write(16'h1008, '0);
+      apb_write(A_LOCAL_RX_FRAMES + 16'h8, '0);
       begin
         next_cycle();
         local_rx(1, 200);
       end
     join
-    apb_check("C3 event in the first cycle of a counter write", 16'h1008, 1);
-    apb_check("C3 bytes of the class not cleared", 16'h1048, 5 * BEAT_BYTES + 200);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h8);
+    read_counter(A_LOCAL_RX_BYTES + 16'h8);
   endtask
 
   task automatic case_c4_reset_live();
     local_rx_frames(5, 0, 1);
     wait_sweep();
-    if (!u_regs.u_cnt.live_r[0] || u_regs.u_cnt.delta[0] != 0) begin
-      errors++;
-      $display("ERROR: C4 the sweep has not folded the five frames before reset");
-    end
-    rst_n = 1'b0;
-    repeat (16) next_cycle();
-    rst_n = 1'b1;
-    apb_check("C4 first cycle after reset", 16'h1000, 0);
-    apb_check("C4 high word", 16'h1004, 0);
-    apb_check("C4 bytes", 16'h1040, 0);
+    expect_model("C4 five frames before reset", A_LOCAL_RX_FRAMES, 5);
+    checks++;
+    if (!u_regs.u_cnt.live_r[0] || u_regs.u_cnt.delta[0] != 0)
+      fail("C4 the sweep has not folded the five frames before reset");
+    reset_block();
+    read_counter(A_LOCAL_RX_FRAMES);
+    read_counter(A_LOCAL_RX_BYTES);
     wait_sweep();
-    apb_check("C4 after a sweep", 16'h1000, 0);
+    read_counter(A_LOCAL_RX_FRAMES);
   endtask
 
   task automatic case_c5_high_latch();
-    preset_counter(16'h1000, 64'h0000_0000_FFFF_FFFF);
-    apb_check("C5 low word", 16'h1000, 32'hFFFF_FFFF);
+    preset_counter(A_LOCAL_RX_FRAMES, 64'h0000_0000_FFFF_FFFF);
+    apb_read(A_LOCAL_RX_FRAMES);
     local_rx(0, BEAT_BYTES);
-    apb_check("C5 high word latched by the low word", 16'h1004, 0);
-    apb_check("C5 low word after the event", 16'h1000, 0);
-    apb_check("C5 high word after the event", 16'h1004, 1);
+    apb_read(A_LOCAL_RX_FRAMES + 16'h4);
+    read_counter(A_LOCAL_RX_FRAMES);
+    expect_model("C5 carry into the high word", A_LOCAL_RX_FRAMES, 64'h1_0000_0000);
   endtask
 
   task automatic case_c6_other_clear();
-    preset_counter(16'h1040, 64'h0000_0000_FFFF_FFF0);
-    apb_check("C6 low word", 16'h1040, 32'hFFFF_FFF0);
+    preset_counter(A_LOCAL_RX_BYTES, 64'h0000_0000_FFFF_FFF0);
+    apb_read(A_LOCAL_RX_BYTES);
     local_rx(0, 100);
     apb_write(16'h1518, '0);
-    apb_check("C6 high word after a clear of another counter", 16'h1044, 0);
-    apb_check("C6 low word", 16'h1040, 32'h54);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    apb_read(A_LOCAL_RX_BYTES);
 
-    // A clear of the latched counter, by its high-word address
-    apb_write(16'h1044, '0);
-    apb_check("C6 high word after its own clear", 16'h1044, 0);
-    apb_check("C6 low word after its own clear", 16'h1040, 0);
+    // clear of the latched counter through its high word
+    apb_write(A_LOCAL_RX_BYTES + 16'h4, '0);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    apb_read(A_LOCAL_RX_BYTES);
 
-    preset_counter(16'h1040, 64'h0000_0002_FFFF_FFF0);
-    apb_check("C6 low word", 16'h1040, 32'hFFFF_FFF0);
-    apb_write(16'h0018, 32'h1);
-    apb_check("C6 high word after a clear of every counter", 16'h1044, 0);
+    preset_counter(A_LOCAL_RX_BYTES, 64'h0000_0002_FFFF_FFF0);
+    apb_read(A_LOCAL_RX_BYTES);
+    apb_write(A_CNT_CLEAR, 32'h1);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
 
-    // No low-word read since reset
-    rst_n = 1'b0;
-    repeat (4) next_cycle();
-    rst_n = 1'b1;
-    preset_counter(16'h1040, 64'h0000_0005_0000_0000);
-    apb_check("C6 high word with no low-word read since reset", 16'h1044, 5);
-    apb_check("C6 low word of another counter", 16'h1000, 0);
-    apb_check("C6 high word after a low-word read of another counter", 16'h1044, 5);
+    // no low-word read since reset
+    reset_block();
+    preset_counter(A_LOCAL_RX_BYTES, 64'h0000_0005_0000_0000);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    apb_read(A_LOCAL_RX_FRAMES);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    expect_model("C6 preset high word", A_LOCAL_RX_BYTES, 64'h5_0000_0000);
   endtask
 
-  // The store counts what the spill unit reports: one lost run, and one frame
-  // appended by its refill writer, which includes a drain-through frame.
   task automatic case_c7_deep_events();
-    spill_evt.lost.valid   = 1'b1;
-    spill_evt.lost.cls     = CLASS_W'(2);
-    spill_evt.lost.bytes   = LEN_W'(2 * 1512);
+    spill_evt.lost.valid     = 1'b1;
+    spill_evt.lost.cls       = CLASS_W'(2);
+    spill_evt.lost.bytes     = LEN_W'(2 * 1512);
     next_cycle();
-    spill_evt.lost.valid   = 1'b0;
+    spill_evt.lost.valid     = 1'b0;
     spill_evt.refilled.valid = 1'b1;
     spill_evt.refilled.cls   = CLASS_W'(3);
     spill_evt.refilled.bytes = LEN_W'(1500);
     next_cycle();
     spill_evt.refilled.valid = 1'b0;
-    apb_check("C7 one lost run", 16'h20D0, 1);
-    apb_check("C7 lost cause", 16'h0010, 32'h20);
-    apb_check("C7 one refilled frame", 16'h2018, 1);
-    apb_check("C7 its bytes", 16'h2058, 1500);
+    read_counter(16'h20D0);
+    apb_read(A_IRQ_STATUS);
+    read_counter(16'h2018);
+    read_counter(16'h2058);
+    expect_model("C7 one lost run", 16'h20D0, 1);
   endtask
 
-  task automatic run_directed(string name);
-    case (name)
-      "c1_clear_read":      case_c1_clear_read();
-      "c1_clear_sweep":     case_c1_clear_sweep();
-      "c2_clear_all_fold":  case_c2_clear_all_fold();
-      "c3_clear_event":     case_c3_clear_event();
-      "c4_reset_live":      case_c4_reset_live();
-      "c5_high_latch":      case_c5_high_latch();
-      "c6_other_clear":     case_c6_other_clear();
-      "c7_deep_events":     case_c7_deep_events();
-      default: begin
-        errors++;
-        $display("ERROR: unknown directed test %s", name);
+  // REGISTER MAP CASES
+  // Every word from 0x0000 to 0x21FC at reset, and again after the map has
+  // been written with all ones
+  task automatic test_map_reset();
+    for (int a = 0; a < 16'h2200; a += 4) apb_read(addr_t'(a));
+    for (int a = 0; a < 16'h0700; a += 4) apb_write(addr_t'(a), '1);
+    for (int a = 0; a < 16'h0700; a += 4) apb_read(addr_t'(a));
+    reset_block();
+    for (int a = 0; a < 16'h0700; a += 4) apb_read(addr_t'(a));
+  endtask
+
+  // Patterns, strobes and the limits of every checked field, each judged on
+  // the merged word
+  task automatic test_map_access();
+    word_t patterns[4] = '{32'h0, 32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+    for (int a = 0; a < 16'h0700; a += 4) begin
+      reg_info_t entry = reg_info(addr_t'(a));
+      if (entry.access == ACC_NONE && (a % 64) != 60) continue;
+      foreach (patterns[i]) begin
+        apb_write(addr_t'(a), patterns[i]);
+        apb_read(addr_t'(a));
       end
+      for (int lane = 0; lane < 4; lane++) begin
+        apb_write(addr_t'(a), $urandom, 4'(1 << lane));
+        apb_read(addr_t'(a));
+      end
+      apb_write(addr_t'(a), $urandom, 4'h0);
+      apb_read(addr_t'(a));
+    end
+  endtask
+
+  task automatic test_map_limits();
+    apb_write(A_LOCAL_RATE, 3);
+    expect_refused("LOCAL_RATE 3", 1'b1);
+    apb_write(A_LOCAL_RATE, 32'h4);
+    expect_refused("LOCAL_RATE bit 2 only", 1'b0);
+    apb_write(A_LOCAL_RATE, 32'h1);
+    apb_write(A_LOCAL_RATE, 32'hFFFF_FF02, 4'h1);
+    expect_refused("LOCAL_RATE merged 2", 1'b0);
+    apb_read(A_LOCAL_RATE);
+    for (int port = 0; port < 2; port++) begin
+      addr_t base = port ? A_SPAN_PORT : A_LOCAL_PORT;
+      apb_write(base + 16'h08, 511);
+      expect_refused("PAUSE_TIME 511", 1'b1);
+      apb_write(base + 16'h08, 512);
+      expect_refused("PAUSE_TIME 512", 1'b0);
+      apb_write(base + 16'h08, 32'h0001_0000);
+      expect_refused("PAUSE_TIME bit 16 only", 1'b1);
+      apb_write(base + 16'h08, 32'h0000_01FF, 4'h1);
+      expect_refused("PAUSE_TIME merged 0x2FF", 1'b0);
+      apb_write(base + 16'h08, 32'h0000_0000, 4'h2);
+      expect_refused("PAUSE_TIME merged 0xFF", 1'b1);
+      apb_read(base + 16'h08);
+    end
+    for (int block = 0; block < 2; block++) begin
+      addr_t addr = block ? 16'h0404 : 16'h0304;
+      for (int c = 0; c < CLASSES; c++) begin
+        apb_write(addr, 32'h6666_6666 & ~(32'hF << 4 * c) | (32'hA << 4 * c));
+        expect_refused("alpha code 10", 1'b1);
+        apb_write(addr, 32'h6666_6666 & ~(32'hF << 4 * c) | (32'h9 << 4 * c));
+        expect_refused("alpha code 9", 1'b0);
+      end
+      apb_write(addr, 32'h0000_00F0, 4'h1);
+      expect_refused("alpha merged code 15", 1'b1);
+      apb_read(addr);
+    end
+    apb_write(A_RESERVE_CELLS, 313);
+    expect_refused("RESERVE_CELLS 313", 1'b1);
+    apb_write(A_RESERVE_CELLS, 314);
+    expect_refused("RESERVE_CELLS 314", 1'b0);
+    apb_write(A_RESERVE_CELLS, 32'h2000);
+    expect_refused("RESERVE_CELLS bit 13 only", 1'b1);
+    apb_read(A_RESERVE_CELLS);
+    for (int c = 0; c < CLASSES; c++) begin
+      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 151);
+      expect_refused("REFILL_CELLS 151", 1'b1);
+      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 152);
+      expect_refused("REFILL_CELLS 152", 1'b0);
+      apb_read(A_REFILL_CELLS + addr_t'(4 * c));
+    end
+    apb_write(A_SEG_COUNT, 0);
+    expect_refused("SEG_COUNT 0", 1'b1);
+    apb_write(A_SEG_COUNT, 1025);
+    expect_refused("SEG_COUNT 1025", 1'b1);
+    apb_write(A_SEG_COUNT, 32'h800);
+    expect_refused("SEG_COUNT bit 11 only", 1'b1);
+    apb_write(A_SEG_COUNT, 1);
+    expect_refused("SEG_COUNT 1", 1'b0);
+    apb_write(A_SEG_COUNT, 1024);
+    expect_refused("SEG_COUNT 1024", 1'b0);
+    apb_write(A_SEG_COUNT, 32'h0000_0500, 4'h2);
+    expect_refused("SEG_COUNT merged 1280", 1'b1);
+    apb_read(A_SEG_COUNT);
+  endtask
+
+  // The ring area is locked by each spill bit and by clk_en, in the write
+  // cycle, and the other deep path registers are not
+  task automatic test_spill_lock();
+    addr_t ring[3] = '{A_HBM_BASE_LO, A_HBM_BASE_HI, A_SEG_COUNT};
+    for (int state = 0; state < 10; state++) begin
+      status.spill_mode = (state < 8) ? CLASSES'(1 << state) : '0;
+      status.spill_clk_en = state == 8;
+      foreach (ring[i]) begin
+        apb_write(ring[i], 32'h0003_0000 | 32'(state + 1));
+        expect_refused("ring area while the spill unit holds data", state < 9);
+        apb_read(ring[i]);
+      end
+      apb_write(A_FLUSH_CYCLES, 32'(100 + state));
+      expect_refused("FLUSH_CYCLES while spilling", 1'b0);
+      apb_write(A_SPILL_CTRL, 32'(state & 1));
+      expect_refused("SPILL_CTRL while spilling", 1'b0);
+    end
+
+    // SPILL_MODE changing in the write's first access cycle
+    apb_write(A_SEG_COUNT, 32'h10);
+    fork
+      apb_write(A_HBM_BASE_LO, 32'h0005_0000);
+      begin
+        next_cycle();
+        next_cycle();
+        status.spill_mode = 8'h4;
+      end
+    join
+    expect_refused("ring write as a class enters spill mode", 1'b0);
+    status.spill_mode = '0;
+    fork
+      apb_write(A_HBM_BASE_HI, 32'h77);
+      begin
+        next_cycle();
+        status.spill_clk_en = 1'b1;
+        next_cycle();
+        status.spill_clk_en = 1'b0;
+      end
+    join
+    expect_refused("ring write with clk_en in its access cycle", 1'b1);
+    apb_read(A_HBM_BASE_LO);
+    apb_read(A_HBM_BASE_HI);
+  endtask
+
+  // Transfers back to back, with PSEL held high across them
+  task automatic test_apb_back_to_back();
+    for (int round = 0; round < 200; round++) begin
+      addr_t addr = (round % 3 == 0) ? counter_addr(pick_slot()) : pick_register();
+      if (addr == A_CNT_CLEAR) addr = A_QUANTA_STEP;
+      if ($urandom_range(1)) apb_write(addr, pick_value(addr), pick_strobe());
+      else apb_read(addr);
+      if (round % 5 == 0) local_rx($urandom_range(7), $urandom_range(64, 1));
+    end
+    checks++;
+    if (transfers < 200) fail("fewer transfers than issued");
+  endtask
+
+  // Each cause, the enable mask and o_irq one cycle after either register
+  task automatic pulse_cause(input int cause);
+    case (cause)
+      0: l2s_evt.overrun_drop.valid = 1'b1;
+      1: s2l_evt.overrun_drop.valid = 1'b1;
+      2: spill_evt.wr_err = 1'b1;
+      3: spill_evt.rd_err = 1'b1;
+      4: spill_evt.seg_drop.valid = 1'b1;
+      default: spill_evt.lost.valid = 1'b1;
+    endcase
+    next_cycle();
+    quiet_events();
+  endtask
+
+  task automatic test_irq_causes();
+    for (int cause = 0; cause < 6; cause++) begin
+      pulse_cause(cause);
+      repeat (3) next_cycle();
+      apb_read(A_IRQ_STATUS);
+      apb_write(A_IRQ_ENABLE, 32'(1 << cause));
+      repeat (3) next_cycle();
+      apb_write(A_IRQ_STATUS, 32'(~(1 << cause)));
+      apb_read(A_IRQ_STATUS);
+      apb_write(A_IRQ_STATUS, 32'(1 << cause), 4'h0);
+      apb_read(A_IRQ_STATUS);
+      apb_write(A_IRQ_STATUS, 32'(1 << cause));
+      repeat (3) next_cycle();
+      apb_read(A_IRQ_STATUS);
+      pulse_cause(cause);
+      apb_write(A_IRQ_ENABLE, 32'(~(1 << cause)));
+      repeat (3) next_cycle();
+      apb_write(A_IRQ_STATUS, '1);
+    end
+
+    // a frame delivered with the HBM error flag sets cause 3
+    spill_evt.hbm_err.valid = 1'b1;
+    spill_evt.hbm_err.cls = 3'd6;
+    next_cycle();
+    quiet_events();
+    apb_read(A_IRQ_STATUS);
+
+    // cause and its clear in one cycle
+    apb_write(A_IRQ_ENABLE, '1);
+    for (int cause = 0; cause < 6; cause++) begin
+      pulse_cause(cause);
+      fork
+        apb_write(A_IRQ_STATUS, 32'(1 << cause));
+        begin
+          next_cycle();
+          pulse_cause(cause);
+        end
+      join
+      apb_read(A_IRQ_STATUS);
+      apb_write(A_IRQ_STATUS, '1);
+      apb_read(A_IRQ_STATUS);
+    end
+
+    // every cause in one cycle, several sources of cause 3 among them
+    l2s_evt.overrun_drop.valid = 1'b1;
+    s2l_evt.overrun_drop.valid = 1'b1;
+    spill_evt.wr_err = 1'b1;
+    spill_evt.rd_err = 1'b1;
+    spill_evt.hbm_err.valid = 1'b1;
+    spill_evt.seg_drop.valid = 1'b1;
+    spill_evt.lost.valid = 1'b1;
+    next_cycle();
+    quiet_events();
+    apb_read(A_IRQ_STATUS);
+    apb_write(A_IRQ_ENABLE, 0);
+    repeat (3) next_cycle();
+    apb_write(A_IRQ_ENABLE, 32'h20);
+    apb_write(A_IRQ_STATUS, 32'h1F);
+    apb_read(A_IRQ_STATUS);
+    for (int c = 0; c < CLASSES; c++) read_counter(16'h18C0 + addr_t'(8 * c));
+    read_counter(16'h2140);
+    read_counter(16'h2148);
+    checks++;
+    if (regs[A_IRQ_STATUS] != 32'h20) fail("the model did not keep cause 5 alone");
+  endtask
+
+  // Each event field alone, on every class, then every counter is read
+  task automatic test_event_map();
+    for (int field = 0; field < 40; field++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        gtm_frame_evt_t frame;
+        frame.valid = 1'b1;
+        frame.cls = CLASS_W'(c);
+        frame.bytes = LEN_W'(60 + 97 * field + c);
+        case (field)
+          0: local_evt.rx_frame = frame;
+          1: local_evt.rx_err = frame;
+          2: local_evt.runt = frame;
+          3: local_evt.giant = frame;
+          4: local_evt.mac_ctrl = frame;
+          5: {local_evt.pfc_valid, local_evt.pfc_class} = {1'b1, CLASSES'(1 << c)};
+          6: {local_evt.tx_pfc_valid, local_evt.tx_pfc_class} = {1'b1, CLASSES'(1 << c)};
+          7: ltx_evt = frame;
+          8: span_evt.rx_frame = frame;
+          9: span_evt.rx_err = frame;
+          10: span_evt.runt = frame;
+          11: span_evt.giant = frame;
+          12: span_evt.mac_ctrl = frame;
+          13: {span_evt.pfc_valid, span_evt.pfc_class} = {1'b1, CLASSES'(1 << c)};
+          14: {span_evt.tx_pfc_valid, span_evt.tx_pfc_class} = {1'b1, CLASSES'(1 << c)};
+          15: stx_evt = frame;
+          16: l2s_evt.accept = frame;
+          17: l2s_evt.lossy_drop = frame;
+          18: l2s_evt.overrun_drop = frame;
+          19: l2s_evt.spilled = frame;
+          20: s2l_evt.accept = frame;
+          21: s2l_evt.lossy_drop = frame;
+          22: s2l_evt.overrun_drop = frame;
+          23: s2l_evt.spilled = frame;
+          24: spill_evt.refilled = frame;
+          25: spill_evt.hbm_err = frame;
+          26: spill_evt.lost = frame;
+          27: spill_evt.seg_drop = frame;
+          28: spill_evt.wr_err = c < 2;
+          29: spill_evt.rd_err = c < 2;
+          30: {local_evt.pfc_valid, local_evt.pfc_class} = {1'b1, 8'hFF};
+          31: {span_evt.tx_pfc_valid, span_evt.tx_pfc_class} = {1'b1, CLASSES'(8'hA5 >> c)};
+          32: {local_evt.pfc_valid, local_evt.pfc_class} = {1'b0, 8'hFF};
+          33: {span_evt.tx_pfc_valid, span_evt.tx_pfc_class} = {1'b0, 8'hFF};
+          34: begin
+            local_evt.rx_frame = frame;
+            local_evt.rx_err = frame;
+          end
+          default: ;
+        endcase
+        next_cycle();
+        quiet_events();
+        repeat (BEAT_BYTES * 2) next_cycle();
+      end
+    end
+    read_all_counters();
+  endtask
+
+  // Wrap of the low word into the high word and of the whole counter at 2^64
+  task automatic test_counter_wrap();
+    addr_t addr = A_LOCAL_RX_BYTES + 16'h18;
+    preset_counter(addr, 64'hFFFF_FFFF_FFFF_F000);
+    preset_counter(A_LOCAL_RX_FRAMES + 16'h18, 64'hFFFF_FFFF_FFFF_FFFE);
+    preset_counter(16'h1C40, 64'h0000_0001_FFFF_FF00);
+    read_counter(addr);
+    for (int frame = 0; frame < 6; frame++) begin
+      local_rx(3, 1000);
+      repeat (16) next_cycle();
+      s2l_evt.accept = '{valid: 1'b1, cls: 3'd0, bytes: LEN_W'(100)};
+      next_cycle();
+      s2l_evt = '0;
+      read_counter(addr);
+      read_counter(A_LOCAL_RX_FRAMES + 16'h18);
+      read_counter(16'h1C40);
+    end
+    expect_model("byte counter wrapped at 2^64", addr, 64'd1_904);
+    expect_model("frame counter wrapped at 2^64", A_LOCAL_RX_FRAMES + 16'h18, 64'd4);
+    expect_model("low word carried", 16'h1C40, 64'h2_0000_0158);
+  endtask
+
+  // Latched high word under events and clears of other counters
+  task automatic test_counter_latch();
+    preset_counter(A_LOCAL_RX_BYTES, 64'h0000_0003_FFFF_FC00);
+    apb_read(A_LOCAL_RX_BYTES);
+    for (int frame = 0; frame < 4; frame++) begin
+      local_rx(0, 600);
+      repeat (10) next_cycle();
+    end
+    apb_write(A_LOCAL_RX_BYTES + 16'h8, '0);
+    apb_write(16'h2148, '0);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    expect_model("the latched word is stale", A_LOCAL_RX_BYTES, 64'h4_0000_0560);
+    read_counter(A_LOCAL_RX_BYTES);
+
+    // the high word of a cleared counter, cleared with no strobe
+    apb_read(A_LOCAL_RX_BYTES);
+    apb_write(A_LOCAL_RX_BYTES, '1, 4'h0);
+    local_rx(0, 64);
+    apb_read(A_LOCAL_RX_BYTES + 16'h4);
+    apb_read(A_LOCAL_RX_BYTES);
+
+    // CNT_CLEAR honours its byte strobe and its data bit
+    local_rx_frames(5, 2, 1);
+    apb_write(A_CNT_CLEAR, 32'h1, 4'hE);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h10);
+    apb_write(A_CNT_CLEAR, 32'hFFFF_FFFE);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h10);
+    apb_write(A_CNT_CLEAR, 32'h1, 4'h1);
+    read_counter(A_LOCAL_RX_FRAMES + 16'h10);
+    apb_read(A_CNT_CLEAR);
+  endtask
+
+  // Proposed rule: an address with bit 1 or 0 set is not in the map, so it
+  // returns PSLVERR, reads 0 and a write changes nothing.
+  task automatic test_unaligned();
+    addr_t targets[6] = '{A_ID, A_IRQ_ENABLE, A_CNT_CLEAR, A_LOCAL_PORT + 16'h08, 16'h0604, A_LOCAL_RX_FRAMES};
+    local_rx_frames(3, 0, 1);
+    foreach (targets[i]) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        apb_read(targets[i] + addr_t'(offset));
+        apb_write(targets[i] + addr_t'(offset), '1);
+        apb_read(targets[i]);
+      end
+    end
+    read_counter(A_LOCAL_RX_FRAMES);
+  endtask
+
+  // Status changing in the first and in the second access cycle of a read
+  task automatic test_status_timing();
+    for (int a = 16'h0600; a < 16'h0680; a += 4) begin
+      if (reg_info(addr_t'(a)).access != ACC_STATUS) continue;
+      for (int when = 1; when <= 2; when++) begin
+        random_events = 1'b0;
+        fork
+          apb_read(addr_t'(a));
+          begin
+            repeat (when) next_cycle();
+            new_status();
+          end
+        join
+        apb_read(addr_t'(a));
+      end
+    end
+  endtask
+
+  // Reset in each cycle of a counter read, a counter clear, a configuration
+  // write and CNT_CLEAR, with events running, then a read in the first cycle
+  // after it
+  task automatic test_reset_mid_transfer();
+    addr_t targets[4] = '{A_LOCAL_RX_BYTES + 16'h10, A_LOCAL_RX_BYTES + 16'h10, A_FLUSH_CYCLES, A_CNT_CLEAR};
+    for (int round = 0; round < 24; round++) begin
+      int target = round % 4;
+      int cut = (round / 4) % (target == 0 ? 5 : 2);
+      random_events = 1'b1;
+      apb_write(A_FLUSH_CYCLES, 32'(1000 + round));
+      repeat (200) next_cycle();
+      read_counter(A_LOCAL_RX_BYTES + 16'h10);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = target != 0;
+      paddr   = targets[target];
+      pwdata  = 32'h1;
+      pstrb   = pwrite ? 4'hF : 4'h0;
+      next_cycle();
+      penable = 1'b1;
+      repeat (cut) next_cycle();
+      rst_n = 1'b0;
+      repeat (16) next_cycle();
+      psel    = 1'b0;
+      penable = 1'b0;
+      rst_n   = 1'b1;
+      read_counter(A_LOCAL_RX_BYTES + 16'h10);
+      apb_read(A_FLUSH_CYCLES);
+      random_events = 1'b0;
+      next_cycle();
+      quiet_events();
+      read_counter(A_LOCAL_RX_BYTES + 16'h10);
+    end
+  endtask
+
+  task automatic run_directed(input string name);
+    case (name)
+      "c1_clear_read":       case_c1_clear_read();
+      "c1_clear_sweep":      case_c1_clear_sweep();
+      "c2_clear_all_fold":   case_c2_clear_all_fold();
+      "c3_clear_event":      case_c3_clear_event();
+      "c4_reset_live":       case_c4_reset_live();
+      "c5_high_latch":       case_c5_high_latch();
+      "c6_other_clear":      case_c6_other_clear();
+      "c7_deep_events":      case_c7_deep_events();
+      "map_reset":           test_map_reset();
+      "map_access":          test_map_access();
+      "map_limits":          test_map_limits();
+      "spill_lock":          test_spill_lock();
+      "apb_back_to_back":    test_apb_back_to_back();
+      "irq_causes":          test_irq_causes();
+      "event_map":           test_event_map();
+      "counter_wrap":        test_counter_wrap();
+      "counter_latch":       test_counter_latch();
+      "unaligned":           test_unaligned();
+      "status_timing":       test_status_timing();
+      "reset_mid_transfer":  test_reset_mid_transfer();
+      default:               fail($sformatf("unknown test %s", name));
     endcase
   endtask
 
+  // RUN
   initial begin
-    foreach (beats_left[kind]) beats_left[kind] = 0;
+    int min_nonzero = 1;
+    foreach (beats_left[source]) beats_left[source] = 0;
     if (!$value$plusargs("MODE=%s", test)) test = "random";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("CYCLES=%d", cycles));
     void'($urandom(seed));
+
+    repeat (16) next_cycle();
+    rst_n = 1'b1;
+
     case (test)
-      "random": ;
-      "dense": begin
-        // every kind fires on one class as often as its source allows, with
-        // maximum frames, and requests come at the shortest APB spacing, so
-        // deltas reach their largest values
-        event_percent = 100;
-        one_class = 1'b1;
-        max_bytes = MAX_FRAME_BYTES;
-        clear_percent = 0;
-        clear_all_percent = 0;
-        idle_max = 0;
-      end
-      "hot": begin
-        // requests keep meeting sweep folds and each other on a few slots
-        hot_slots = 3;
-        event_percent = 60;
-        idle_max = 0;
-      end
-      "clears": begin
-        clear_percent = 45;
-        clear_all_percent = 10;
-        hot_slots = 4;
-        event_percent = 80;
-        idle_max = 1;
-      end
-      "reset": ;
-      default: begin
-        repeat (4) @(posedge clk);
-        #0.1;
-        rst_n = 1'b1;
-        run_directed(test);
-        repeat (4) next_cycle();
-        if (errors != 0 || reads_checked == 0) begin
-          $display("TEST FAILED: %0d mismatches in %0d reads", errors, reads_checked);
-        end else begin
-          $display("TEST PASSED: %0d reads checked", reads_checked);
+      "random", "dense", "hot", "clears", "reset": begin
+        case (test)
+          "dense": begin
+            // every source fires on one class as often as it may, with
+            // maximum frames, and transfers follow at the shortest spacing
+            event_percent = 100;
+            one_class = 1'b1;
+            clear_percent = 0;
+            clear_all_percent = 0;
+            config_percent = 0;
+            idle_max = 0;
+          end
+          "hot": begin
+            hot_slots = 3;
+            event_percent = 60;
+            idle_max = 0;
+          end
+          "clears": begin
+            clear_percent = 45;
+            clear_all_percent = 10;
+            hot_slots = 4;
+            event_percent = 80;
+            idle_max = 1;
+          end
+          default: ;
+        endcase
+        run_traffic();
+        if (test == "reset") begin
+          random_events = 1'b1;
+          reset_block();
+          random_events = 1'b0;
+          run_traffic();
         end
-        $finish;
+        read_all_counters();
+        min_nonzero = SLOTS / 4;
+      end
+      default: begin
+        run_directed(test);
+        if (test == "c4_reset_live") min_nonzero = 0;
       end
     endcase
+    repeat (4) next_cycle();
 
-    repeat (4) @(posedge clk);
-    #0.1;
-    rst_n = 1'b1;
-    run_traffic();
-    if (test == "reset") begin
-      // a reset in mid-traffic must leave every counter at zero
-      @(posedge clk);
-      #0.1;
-      rst_n = 1'b0;
-      expect_q.delete();
-      slot_q.delete();
-      repeat (4) @(posedge clk);
-      #0.1;
-      rst_n = 1'b1;
-      run_traffic();
-    end
-    read_all();
-
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d mismatches in %0d reads", errors, reads_checked);
-    end else if (expect_q.size() != 0) begin
-      $display("TEST FAILED: %0d reads never returned", expect_q.size());
-    end else if (nonzero_reads < CNT_SLOTS / 4) begin
-      $display("TEST FAILED: only %0d reads returned a nonzero count", nonzero_reads);
-    end else begin
-      $display("TEST PASSED: %0d reads checked, %0d nonzero", reads_checked, nonzero_reads);
-    end
+    if (errors != 0) $display("TEST FAILED: %0d errors in %0d checks and %0d reads", errors, checks, reads_checked);
+    else if (reads_checked == 0 || nonzero_reads < min_nonzero)
+      $display("TEST FAILED: only %0d of %0d reads returned a nonzero value", nonzero_reads, reads_checked);
+    else $display("TEST PASSED: %0d reads (%0d nonzero, %0d refused transfers), %0d checks", reads_checked,
+                  nonzero_reads, refused, checks);
     $finish;
   end
 
+  // Cycle watchdog
   initial begin
-    #(4 * (cycles * 2 + 10 * CNT_SLOTS) + 10000);
-    $display("TEST FAILED: watchdog");
+    int limit = 400_000;
+    void'($value$plusargs("CYCLES=%d", limit));
+    limit = 4 * limit + 200_000;
+    wait (cycle > limit);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
     $finish;
   end
 
