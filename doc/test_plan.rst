@@ -590,9 +590,9 @@ gives for requests that meet.
      - Every cycle, equal to the OR of ``IRQ_STATUS & IRQ_ENABLE`` of the
        cycle before
    * - Reset
-     - ``PREADY`` low from the first reset edge with a transfer held in its
-       access phase, and the map and counters at reset from the first cycle
-       after it
+     - ``PREADY`` low in every access cycle with ``i_rst_n`` low and in every
+       cycle after the first reset edge, and the map and counters at reset
+       from the first cycle after it
 
 A counter near 2^32 or 2^64 cannot be reached by events in a unit test, so
 ``c5_``, ``c6_``, ``counter_wrap`` and ``counter_latch`` preset a counter
@@ -640,6 +640,10 @@ place their case.
      - Byte and frame counters through 2^64 and a carry into the high word,
        the latched word under events and clears of other counters, a clear
        with no strobe, and ``CNT_CLEAR`` with lane 0 unstrobed or bit 0 clear
+   * - ``reset_mid_transfer``
+     - Reset in each access cycle of a counter read, a counter clear, a
+       configuration write and ``CNT_CLEAR``, with events running, then a
+       counter read in the first cycle after it
    * - ``unaligned``
      - Reads and writes with address bits 1:0 not zero, which the register
        map does not cover. The test expects ``PSLVERR``, read data 0 and no
