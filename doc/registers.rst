@@ -28,12 +28,14 @@ access. It is ignored and flagged by an assertion.
 
 While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
 access whose setup phase falls in the first cycle after reset is handled
-normally.
+normally. A transfer cut off by reset is dropped without ``PREADY``, and the
+master must start it again after reset.
 
 ``PSLVERR`` is returned, and a write is then ignored completely, in these
 cases:
 
-- the address is not in the tables below (a read returns 0);
+- the address is not in the tables below, which includes every address with
+  bit 1 or bit 0 set (a read returns 0);
 - a write to a read-only register;
 - a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` while any class
   is spilling or the spill unit still holds ring data (``SPILL_MODE`` not
@@ -153,13 +155,16 @@ Global and interrupt registers
   lasts at 100 Gb/s. 500 is exact for a 400 MHz clock (2.5 ns over 5.12 ns).
 - Writing 1 to ``CNT_CLEAR.all`` clears every counter in the first access
   cycle, as a write to each of them in that cycle would. An event presented
-  in that cycle is counted after the clear.
+  in that cycle is counted after the clear. A write with ``PSTRB[0]`` low
+  clears nothing.
 
 Interrupt causes
 ----------------
 
 ``IRQ_STATUS`` holds one sticky bit per cause. A bit is set by its event and
-cleared by writing 1 to it. ``o_irq`` is a flop, high while any bit of
+cleared by writing 1 to it. A read returns ``IRQ_STATUS`` as it was in the
+first access cycle, so a cause set in that cycle shows at the next read.
+``o_irq`` is a flop, high while any bit of
 ``IRQ_STATUS & IRQ_ENABLE`` is set, and it follows a change of either register
 one cycle later.
 

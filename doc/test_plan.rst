@@ -334,15 +334,15 @@ Tests in make test-top
        Local TX at 97 Gb/s or more, every class spilled, and the record bytes
        of the spilled frames (80 bytes each) fill at least 95% of the write
        bursts' 248 record bytes
+     - Line rate through HBM with small frames, burst fill
    * - ``reg_walk``
      - Reset value of every configuration and status register, two values
        written and read back over each field, the reset value restored,
-       refused writes (``REFILL_CELLS`` 151, ``RESERVE_CELLS`` 313 and 0, alpha code 10, ``SEG_COUNT`` 0
-       and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
+       refused writes (``REFILL_CELLS`` 151, ``RESERVE_CELLS`` 313 and 0, alpha
+       code 10, ``SEG_COUNT`` 0 and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
        ``IRQ_STATUS`` with no cause, a counter cleared by a write to its high
        word and every counter by ``CNT_CLEAR``
      - Register map, counter clear
-     - Line rate through HBM with small frames, burst fill
    * - ``deep_s2_guarantee``
      - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 6.
        Class 7 is paused and spills 150 frames of 1,000 to 4,000 bytes while
@@ -817,6 +817,7 @@ Headroom at distance
 Every test prints the longest continuous XOFF that each partner received.
 The R11 refresh cases at 10 ms are the ``r11_refresh_*`` runs of the long
 list.
+
 - No top-level test reaches 64 outstanding HBM reads (``cp_reads_max``) or
   drops a frame for want of a segment (``cp_seg_drop``). The spill bench
   drops frames in ``seg_exhaust``.
