@@ -13,6 +13,7 @@ module fv_cell
   input logic               i_wr0_eof,
   input logic               i_wr0_err,
   input logic [CLASS_W-1:0] i_wr0_cls,
+  input logic               i_wr0_epoch,  // progress task only
   input logic               i_wr1_valid,
   input logic               i_wr1_sof,
   input logic               i_wr1_eof,
@@ -21,6 +22,7 @@ module fv_cell
   input logic               i_deq_valid,
   input logic [CLASS_W-1:0] i_deq_class,
   input logic               i_rd_en,
+  input logic [NUM_CLASSES-1:0] i_join,  // progress task only
   input logic [CLASS_W-1:0] i_class  // class watched by the writer proof, any but fixed
 );
 
@@ -39,6 +41,7 @@ module fv_cell
   localparam int PEND_SEQ1_LSB = 0;
   localparam int PEND_SEQ0_LSB = SEQ_W;
 
+  logic [NUM_CLASSES-1:0]                 join_req;
   gtm_beat_t                              wr0_beat;
   gtm_beat_t                              wr1_beat;
   logic                                   wr1_ready;
@@ -53,13 +56,23 @@ module fv_cell
   logic [CELL_CNT_W-1:0]                  ext_resv;
   logic signed [AVAIL_W-1:0]              avail;
 
-  // Payload and byte counts do not steer the pool, so they are fixed.
+  // Payload and byte counts do not steer the pool, so they are fixed. The
+  // progress task takes joins and ingress epochs freely, with no rule of
+  // the spill unit, so side runs and join entries reach the append FIFO.
   always_comb begin
+`ifdef FV_PROGRESS
+    join_req        = i_join;
+`else
+    join_req        = '0;
+`endif
     wr0_beat        = '0;
     wr0_beat.sof    = i_wr0_sof;
     wr0_beat.eof    = i_wr0_eof;
     wr0_beat.err    = i_wr0_err;
     wr0_beat.cls    = i_wr0_cls;
+`ifdef FV_PROGRESS
+    wr0_beat.epoch  = i_wr0_epoch;
+`endif
     wr0_beat.nbytes = NBYTES_W'(BEAT_BYTES - 1);
     wr1_beat        = '0;
     wr1_beat.sof    = i_wr1_sof;
@@ -82,7 +95,7 @@ module fv_cell
     .o_wr1_ready   (wr1_ready),
     .i_wr1_beat    (wr1_beat),
     .o_wr1_append  (wr1_append),
-    .i_join        ('0),
+    .i_join        (join_req),
     .o_epoch       (),
     .i_deq_valid   (i_deq_valid),
     .i_deq_class   (i_deq_class),
@@ -326,8 +339,12 @@ module fv_cell
   end
 
   // AGES OF WAITING FRAMES
-  // Cycles since the EOF of the frame in each append FIFO slot
+  // Cycles since the EOF of the frame in each append FIFO slot, or since
+  // the join for a join entry
   logic [PEND_DEPTH-1:0][AGE_W-1:0] slot_age_r;
+  logic                             pend_push;
+
+  assign pend_push = u_dut.wr_eof || (u_dut.join_go && u_dut.join_hop);
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < PEND_DEPTH; i++) begin
@@ -335,7 +352,7 @@ module fv_cell
         slot_age_r[i] <= slot_age_r[i] + 1'b1;
       end
     end
-    if (u_dut.wr_eof && u_dut.pend_room) begin
+    if (pend_push && u_dut.pend_room) begin
       slot_age_r[pend_wr_ptr] <= AGE_W'(1);
     end
   end
@@ -399,8 +416,8 @@ module fv_cell
 
   // HAND-OVER TIED OFF
   // i_join is low and every beat carries epoch 0, so the side state keeps
-  // its reset values. Asserted in every task, which also gives induction
-  // the facts it needs.
+  // its reset values. Asserted in every task but progress, which also gives
+  // induction the facts it needs.
   logic side_quiet;
 
   always_comb begin
@@ -416,7 +433,9 @@ module fv_cell
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
+`ifndef FV_PROGRESS
       a_side_quiet: assert (side_quiet);
+`endif
 
 `ifdef FV_COUNT
       a_count: assert (cells_total == (CELL_CNT_W+4)'(NUM_CELLS));
@@ -478,7 +497,7 @@ module fv_cell
           end
         end
       end
-      a_pend_room: assert (!u_dut.wr_eof || u_dut.pend_room);
+      a_pend_room: assert (!pend_push || u_dut.pend_room);
       a_pop_is_append: assert (append == (u_dut.pend_valid && u_dut.pend_done));
 
       // Invariants. A bank writes its queue head at the latest when the

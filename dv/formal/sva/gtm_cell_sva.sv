@@ -25,7 +25,6 @@ module gtm_cell_sva
   input logic                                   append,
   input logic [CLASS_W-1:0]                     append_cls,
   input logic                                   append_writer,
-  input logic                                   append_join,
   input logic [NUM_CLASSES-1:0]                 i_join,
   input logic                                   wr_go,
   input logic                                   wr_sel,
@@ -96,8 +95,9 @@ module gtm_cell_sva
   end
 
   // APPEND AGES
-  // Frames are appended in the order of their EOF beats, so the oldest
-  // waiting EOF is the next one appended.
+  // Frames are appended in the order of their EOF beats, and a join entry
+  // in its place among them, so the oldest waiting entry is the next one
+  // appended.
   longint unsigned cycle_r;
   longint unsigned eof_cycle_q[$];
   logic            eof_waiting;
@@ -114,10 +114,10 @@ module gtm_cell_sva
       eof_cycle_q.delete();
     end else begin
       cycle_r <= cycle_r + 1;
-      if (append && !append_join && eof_waiting) begin
+      if (append && eof_waiting) begin
         void'(eof_cycle_q.pop_front());
       end
-      if (wr_eof) begin
+      if (wr_eof || (join_go && push_go)) begin
         eof_cycle_q.push_back(cycle_r);
       end
     end
@@ -192,6 +192,78 @@ module gtm_cell_sva
     end
   end
 
+  // LIST POSITIONS
+  // Good frames of a class are numbered in list order: a frame on the main
+  // tail at its EOF, and a side-run frame by its place in the run, behind
+  // the main list as it stood at the join. Frame starts must be read in
+  // exactly this order, one each.
+  int                      main_count_r[NUM_CLASSES];
+  int                      side_count_r[NUM_CLASSES];
+  int                      starts_read_r[NUM_CLASSES];
+  int                      join_base_r[NUM_CLASSES][int];  // by generation
+  int                      cell_pos_r[NUM_CELLS];
+  logic [NUM_CELLS-1:0]    cell_in_run_r;
+  logic [$clog2(NUM_CELLS)-1:0] wr0_first_r;
+  logic [NUM_CLASSES-1:0][$clog2(NUM_CELLS)-1:0] wr1_first_r;
+  logic [$clog2(NUM_CELLS)-1:0] eof_first;
+  logic                    eof_good;
+  logic                    eof_in_run;
+  int                      start_pos;
+
+  always_comb begin
+    if (wr_beat.sof) begin
+      eof_first = wr_cell;
+    end else begin
+      eof_first = wr_sel ? wr1_first_r[wr_beat.cls] : wr0_first_r;
+    end
+    eof_good   = wr_go && wr_beat.eof && !(!wr_sel && wr_beat.err);
+    eof_in_run = !wr_sel && beat_gen > list_gen_r[wr_beat.cls];
+    start_pos  = -1;
+    if (!cell_in_run_r[rd_issue_cell]) begin
+      start_pos = cell_pos_r[rd_issue_cell];
+    end else if (join_base_r[rd_issue_class].exists(cell_gen_r[rd_issue_cell])) begin
+      start_pos = join_base_r[rd_issue_class][cell_gen_r[rd_issue_cell]]
+                + cell_pos_r[rd_issue_cell];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        main_count_r[c]  <= 0;
+        side_count_r[c]  <= 0;
+        starts_read_r[c] <= 0;
+        join_base_r[c].delete();
+      end
+      cell_in_run_r <= '0;
+    end else begin
+      if (wr_go && wr_beat.sof) begin
+        if (wr_sel) begin
+          wr1_first_r[wr_beat.cls] <= wr_cell;
+        end else begin
+          wr0_first_r <= wr_cell;
+        end
+      end
+      if (eof_good && eof_in_run) begin
+        cell_pos_r[eof_first]       <= side_count_r[wr_beat.cls];
+        cell_in_run_r[eof_first]    <= 1'b1;
+        side_count_r[wr_beat.cls]   <= side_count_r[wr_beat.cls] + 1;
+      end else if (eof_good) begin
+        cell_pos_r[eof_first]       <= main_count_r[wr_beat.cls];
+        cell_in_run_r[eof_first]    <= 1'b0;
+        main_count_r[wr_beat.cls]   <= main_count_r[wr_beat.cls] + 1;
+      end
+      if (join_go) begin
+        join_base_r[join_class][list_gen_r[join_class] + 1] <= main_count_r[join_class];
+        main_count_r[join_class] <= main_count_r[join_class] + side_count_r[join_class];
+        side_count_r[join_class] <= 0;
+      end
+      if (rd_issue && cell_start_r[rd_issue_cell]) begin
+        starts_read_r[rd_issue_class] <= starts_read_r[rd_issue_class] + 1;
+      end
+    end
+  end
+
   // PROPERTIES
   p_conservation: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cells_total == NUM_CELLS)
@@ -215,7 +287,7 @@ module gtm_cell_sva
     wr0_sof_main |-> !wr1_open_r[i_wr0_beat.cls])
   else $error("gtm_cell_sva: writer-0 SOF of class %0d while writer 1 holds its main tail", i_wr0_beat.cls);
   p_append_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    append && !append_join |-> eof_waiting)
+    append |-> eof_waiting)
   else $error("gtm_cell_sva: append without a waiting EOF");
   p_append_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     eof_waiting |-> cycle_r - eof_oldest <= longint'(APPEND_BOUND))
@@ -240,6 +312,11 @@ module gtm_cell_sva
   p_handover_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue && cell_start_r[rd_issue_cell] |-> cell_gen_r[rd_issue_cell] >= read_gen_r[rd_issue_class])
   else $error("gtm_cell_sva: class-%0d frame of generation %0d read after one of %0d", rd_issue_class, cell_gen_r[rd_issue_cell], read_gen_r[rd_issue_class]);
+
+  p_read_position: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue && cell_start_r[rd_issue_cell] |-> start_pos == starts_read_r[rd_issue_class])
+  else $error("gtm_cell_sva: class-%0d frame start %0d read as frame %0d of the list, expected %0d",
+              rd_issue_class, rd_issue_cell, starts_read_r[rd_issue_class], start_pos);
 
   // A join moves the main tail only while no writer holds it, and is
   // requested once a hand-over

@@ -54,7 +54,6 @@ bind gtm_cell gtm_cell_sva #(
   .append          (append),
   .append_cls      (pend_head.cls),
   .append_writer   (pend_head.writer),
-  .append_join     (pend_head.join_entry),
   .i_join          (i_join),
   .wr_go           (wr_go),
   .wr_sel          (wr_sel),
