@@ -251,7 +251,7 @@ module fv_handover
         end
       end
 
-`ifdef FV_ORDER
+`ifdef FV_ONE_CLASS
       // Traffic of the watched class only, to keep the unrolled model small
       assume (!i_wr0_valid || i_wr0_cls == i_class);
       assume (!i_wr1_valid || i_wr1_cls == i_class);
@@ -292,8 +292,8 @@ module fv_handover
 `ifdef FV_HO_WRITER
   // WRITER-1 FRAMES IN THE APPEND FIFO
   // Facts of the append FIFO. A writer-1 frame of the class leaves it only
-  // while one is waiting (FIFO task). Room for every EOF is proved by the
-  // progress task only with the hand-over tied off, and is assumed here.
+  // while one is waiting (FIFO task), and every EOF finds room (progress
+  // task of the cell harness, with joins and epochs free).
   logic [HOLD_W-1:0] hold1_r;  // SOF to append
   logic [HOLD_W-1:0] pushed_r;
   logic [HOLD_W-1:0] popped_r;
@@ -348,6 +348,7 @@ module fv_handover
   logic               y_open_r;
   logic               x_side_r;
   logic               y_side_r;
+  logic               y_one_cell_r;
   logic               x_writer1_r;
   logic               x_joined_r;
   logic               y_joined_r;
@@ -396,6 +397,7 @@ module fv_handover
         y_cell_r   <= u_dut.wr_cell;
         y_open_r   <= !sof_writer1 && !u_dut.wr_beat.eof;
         y_side_r   <= sof_side;
+        y_one_cell_r <= u_dut.wr_beat.eof;
         y_joined_r <= 1'b0;
       end
       if (i_wr0_valid && i_wr0_eof) begin
@@ -417,6 +419,82 @@ module fv_handover
       end
       if (u_dut.push_go && u_dut.alloc_cell == y_cell_r) begin
         y_reused_r <= y_state_r == MARK_READ;
+      end
+    end
+  end
+
+  // LIST POSITION OF X
+  // Good frames of the watched class are counted in list order: a frame on
+  // the main tail at its EOF, or a side-run frame at the join that moves
+  // its run behind the main list. X must be the frame start read at
+  // exactly its position, so no frame is lost, repeated or read out of
+  // place ahead of it.
+  localparam int POS_W = 5;
+
+  logic [NUM_CELLS-1:0] start_cell_r;  // a frame starts in the cell
+  logic [POS_W-1:0]     main_count_r;
+  logic [POS_W-1:0]     side_count_r;
+  logic [POS_W-1:0]     starts_read_r;
+  logic [POS_W-1:0]     x_pos_r;
+  logic                 x_pos_known_r;
+  logic                 x_in_run_r;  // X ended in the side run, position set at the join
+  logic                 x_live_r;  // X between its SOF and EOF
+  logic                 eof_watched;
+  logic                 eof_good;
+  logic                 eof_side;
+  logic                 x_eof;
+  logic                 start_read;
+
+  assign eof_watched = u_dut.wr_eof && u_dut.wr_beat.cls == i_class;
+  assign eof_good    = eof_watched && !u_dut.scrapped;
+  assign eof_side    = !u_dut.wr_sel && u_dut.wr0_side;
+  assign x_eof       = eof_watched && (mark_x || (x_live_r && (u_dut.wr_sel == x_writer1_r)));
+  assign start_read  = u_dut.rd_issue && u_dut.rd_issue_class == i_class
+                    && start_cell_r[u_dut.rd_issue_cell];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_cell_r  <= '0;
+      main_count_r  <= '0;
+      side_count_r  <= '0;
+      starts_read_r <= '0;
+      x_pos_known_r <= 1'b0;
+      x_in_run_r    <= 1'b0;
+      x_live_r      <= 1'b0;
+    end else begin
+      if (u_dut.push_go) begin
+        start_cell_r[u_dut.push_cell] <= u_dut.wr_go && u_dut.wr_beat.sof;
+      end
+      if (start_read) begin
+        starts_read_r <= starts_read_r + 1'b1;
+      end
+
+      // counts in list order
+      if (eof_good && !eof_side) begin
+        main_count_r <= main_count_r + 1'b1;
+      end
+      if (eof_good && eof_side) begin
+        side_count_r <= side_count_r + 1'b1;
+      end
+      if (join_watched) begin
+        main_count_r <= main_count_r + side_count_r;
+        side_count_r <= '0;
+      end
+
+      // X
+      if (mark_x) begin
+        x_live_r <= 1'b1;
+      end
+      if (x_eof) begin
+        x_live_r      <= 1'b0;
+        x_pos_known_r <= !eof_side;
+        x_in_run_r    <= eof_side;
+        x_pos_r       <= eof_side ? side_count_r : main_count_r;
+      end
+      if (join_watched && x_in_run_r) begin
+        x_in_run_r    <= 1'b0;
+        x_pos_known_r <= 1'b1;
+        x_pos_r       <= main_count_r + x_pos_r;
       end
     end
   end
@@ -479,6 +557,9 @@ module fv_handover
       if (x_read) begin
         a_x_side_hidden: assert (!x_side_r || x_joined_r);
       end
+      if (x_read) begin
+        a_x_position: assert (x_pos_known_r && starts_read_r == x_pos_r);
+      end
       if (u_dut.rd_issue && u_dut.rd_issue_cell == x_cell_r && x_state_r == MARK_READ) begin
         a_x_once: assert (x_reused_r);
       end
@@ -495,6 +576,10 @@ module fv_handover
   always_comb begin
     if (i_rst_n && !init_r) begin
       c_side_read: cover (y_read && y_side_r && x_writer1_r);
+      // Y is a one-cell side frame and the last frame of the list, so the
+      // whole run up to Y has been read
+      c_run_read: cover (y_read && y_side_r && x_writer1_r && y_one_cell_r
+                         && starts_read_r + 1'b1 == main_count_r);
     end
   end
 `endif
