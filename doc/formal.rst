@@ -3,10 +3,11 @@ Formal proofs
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
-tail and append progress in the cell pool, one writer per tail across the
-hand-over of a class in pool B, and occupancy and data order of the FIFO
-wrapper. Cell conservation and the read order across a hand-over are checked
-only to a bounded depth, below the reachable diameter.
+tail in the cell pool, append progress in the cell pool with joins, one
+writer per tail across the hand-over of a class in pool B, and occupancy and
+data order of the FIFO wrapper. Cell conservation and the read order across
+a hand-over are checked only to a bounded depth, below the reachable
+diameter.
 ``make formal`` runs every task of
 every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
 prints one line a proof and fails on any proof that fails, is left undecided,
@@ -16,10 +17,23 @@ Yosys reads the designs through ``read_slang``, which takes only immediate
 assertions. Every property is therefore written twice: as an immediate
 assertion in the proof harness, with the little history it needs kept in
 registers, and as concurrent SVA in a checker module that is bound into the
-design for simulation. Note that ``read_slang`` defines ``SYNTHESIS``, so
-every assertion the RTL keeps under ``ifndef SYNTHESIS``, its ``FORMAL``
-branches included, never reaches a proof. The harnesses therefore assert
-everything they prove themselves.
+design for simulation. Note that ``read_slang`` defines ``SYNTHESIS``, which
+hides every assertion the RTL keeps under ``ifndef SYNTHESIS``, its
+``FORMAL`` branches included. The tasks listed below read the design with
+``--no-synthesis-define`` instead, so those branches of ``gtm_cell``,
+``gtm_cell_alloc``, ``gtm_cell_bank`` and ``gtm_cell_scrap`` are asserted
+too. ``gtm_fifo`` keeps concurrent assertions there that ``read_slang``
+cannot read, so these tasks read it through ``dv/formal/common/fv_fifo_rtl.sv``,
+which defines ``SYNTHESIS`` around it alone. The FIFO has proofs of its own.
+
+- ``cell_alloc``: the release, take and count checks of
+  ``gtm_cell_alloc``, proved.
+- ``cell_cell_conserve``: the conservation and ready-cell checks of
+  ``gtm_cell``, the read and push checks of both banks and the overflow
+  check of the scrap record, bounded like the task.
+
+The tasks with cut points remove the RTL's assertions, because a cut net
+breaks them, and assert only what the harness states.
 
 Spill ordering rule
 ~~~~~~~~~~~~~~~~~~~
@@ -167,7 +181,10 @@ notes:
   The pool has no class lock any more, so this rule now comes from the
   environment. In the system it follows from spill mode and the epoch rule.
 - The hand-over is tied off: ``i_join`` is held low and every beat carries
-  epoch 0, so no frame goes to a side tail and no join is taken.
+  epoch 0, so no frame goes to a side tail and no join is taken. The
+  progress task is the exception. It takes ``i_join`` and the epoch of every
+  ingress SOF as free inputs, with none of the rules of the spill unit, so
+  side runs fill and join entries pass through the append FIFO.
 - The reader dequeues any class with a complete frame and enables reads in
   any cycle. Reset may come in any cycle.
 
@@ -203,10 +220,11 @@ notes:
        side and run-head tails, run counts, side cells, join requests, hop
        marks, and no writer-0 side frame)
      - ``a_side_quiet``
-     - all four
-   * - Progress: every frame of either writer is appended at most 24 cycles
-       after its EOF, a frame leaves the append FIFO only by its append, and
-       the append FIFO always has room for an EOF
+     - conserve, count and writer
+   * - Progress: every frame of either writer, and every join entry, is
+       appended at most 24 cycles after its EOF or join, an entry leaves the
+       append FIFO only by its append, and the append FIFO always has room
+       for an EOF or a join
      - ``a_append_bound_wr0``, ``a_append_bound_wr1``, ``a_pop_is_append``,
        ``a_pend_room``
      - ``cell_cell_progress``
@@ -216,8 +234,9 @@ The writer proof watches one class, given on a free input that stays fixed,
 so it holds for every class.
 
 With ``i_join`` low and one epoch, the side tails of this harness sit unused
-at their reset cells, so conservation counts them but never sees a side run
-move, and the writer proof never sees a side tail held. The hand-over has a
+at their reset cells in every task but progress, so conservation counts them
+but never sees a side run move, and the writer proof never sees a side tail
+held. The hand-over has a
 harness of its own, described below.
 
 The writer proof used to show that no class has frames of both writers
@@ -283,9 +302,14 @@ invariants are proved with the properties:
   by age 22, the frame ahead of it is older and left earlier, and it leaves
   by age 24. The append FIFO holds at most 24 frames.
 
-Both also need ``a_side_quiet``. Without it the induction step may start from
-a state with a join request pending, which the tied-off inputs never reach,
-and the progress proof was left undecided.
+The writer proof also needs ``a_side_quiet``. The progress proof needed it
+while the age of a slot was set only by an EOF, because the induction step
+could start with a join request pending, which the tied-off inputs never
+reached. The age is now also set when a join pushes its entry, and with
+``i_join`` and the epochs free the proof closes at k = 1 without
+``a_side_quiet``. A join pushes only in a cycle without a beat of either
+writer, so pushes still come at most one a cycle and a join entry, which
+waits for the link of one hop cell, is bounded like a one-cell frame.
 
 Conservation
 ^^^^^^^^^^^^
@@ -331,8 +355,27 @@ pool leaves reset with 16 free cells and takes at most one a cycle, so a full
 pool is at least 17 cycles from reset. A bounded check costs more with every
 step (about 100 s to depth 6 here), so depth 6 reaches neither a full pool nor,
 by the pipeline latencies of write, append, dequeue and read, the release of a
-cell that was read. Conservation at four cells per class is therefore not
-proved. It is a bounded check to depth 6, the counts alone to depth 8.
+cell that was read.
+
+No configuration of the RTL has a shorter diameter. The harness already
+runs the smallest pool that ``gtm_cell`` accepts (``NUM_CELLS`` 32, checked
+by its parameter assertion), and the width of the sequence counts is fixed
+inside ``gtm_cell`` (``SEQ_W`` 8), so no parameter shortens the 256 cycles.
+A shorter frame (``FRAME_CELLS`` 2) makes the model smaller but leaves the
+diameter as it is.
+
+``abc pdr`` was run again on the count task as it now stands. In 6 minutes
+it proved one of the three assertions of the task, went through ten passes
+without deciding the other two, and reached frame 10 before it was stopped.
+The invariants listed above were not written, so k-induction was not run
+again.
+
+Conservation at four cells per class is therefore not proved. It is a
+bounded check to depth 6, the counts alone to depth 8. With the hand-over,
+conservation is checked by ``cell_handover_conserve``, which asserts the
+RTL's own conservation check in the hand-over harness with one class
+carrying traffic, side runs filling and joins taken, to the depth given in
+the results below.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -417,6 +460,10 @@ released unread. Other frames may be errored, including one open at a join.
        again before it is allocated again, and X is read before Y
      - ``a_x_once``, ``a_y_once``, ``a_order``
      - ``cell_handover_order``
+   * - List position: X is read as frame start number ``n`` of its class,
+       where ``n`` good frames of the class are ahead of it in list order
+     - ``a_x_position``
+     - ``cell_handover_order``
    * - The side run is hidden: a side frame is read only after a join of its
        class that came after its SOF
      - ``a_side_hidden``, ``a_x_side_hidden``
@@ -429,15 +476,25 @@ released unread. Other frames may be errored, including one open at a join.
        ``a_join_no_open``, ``a_join_once``
      - ``cell_handover_writer``, also asserted in ``cell_handover_order``
 
-Note that "exactly once" is shown only in part. A marked frame is read at most
-once, and X is read whenever a later frame Y is read, but no task shows that a
-frame with no later read is read at all.
+List order is counted in the harness. A good frame that ends on the main tail
+takes the next number of the main list at its EOF. A good side frame takes
+the next number of its run, and the join adds the run behind the main list
+as it stood. A frame open on the side tail at its join goes on as a main
+frame and is numbered at its EOF, behind the run. The harness marks the
+first cell of every frame when it is pushed and counts the frame starts the
+reader issues in the class. ``a_x_position`` then asserts that X is read
+after exactly ``n`` frame starts. Since X is any good frame, a frame lost,
+read twice or read out of place ahead of X makes it fail.
+
+Note that "exactly once" is still shown only as far as later reads go. Every
+frame read is read once and at its place, and a frame is read whenever a
+later frame is read, but no task shows that the last frame written is read
+at all, because the reader is a free input that may stop.
 
 The writer task is proved by k-induction (k = 2) with the cut points and the
-append FIFO facts of ``cell_cell_writer``. Note that room in the append FIFO
-for every EOF is proved by ``cell_cell_progress`` only with the hand-over
-tied off. With joins it is an assumption of this task, because no proof
-counts the join entries. The invariants of the task say that the pool's
+append FIFO facts of ``cell_cell_writer``. Room in the append FIFO for every
+EOF is one of these facts. ``cell_cell_progress`` proves it with ``i_join``
+and the ingress epochs free, so it holds with joins. The invariants of the task say that the pool's
 open flags match the harness, that the pool's side flag of an open writer-0
 frame is set exactly when that frame's epoch is not the list epoch, that a
 join request is pending exactly while the spill unit's epoch differs from the
@@ -446,20 +503,24 @@ admission's does, that the open writer-0 frame carries admission's epoch, and
 that the writer-1 frames of the class counted per epoch add up to those
 between SOF and ``o_wr1_append``, with an open one in the list epoch.
 
-The order task is a bounded check to depth 9 (``smtbmc`` with bitwuzla) and
-carries only the watched class's traffic: the other classes stay idle, to keep
-the unrolled model small. The cover task ``cell_handover_cover`` reaches
-``c_side_read`` at step 9, where X went through writer 1 before the switch, Y
-started the side run, the join wrote the hop cell, and the reader took X and
-then Y behind the hop cell. Depth 9 therefore does not reach a correct read of
-a side frame. It does reach reads that come too early in short traces, which
-is where the planted fault of the side flag below shows.
-A run to depth 12 by hand passed steps 0 to 8 in 6 min and then spent 15 min
-on step 9 without finishing it on a machine with a load of about 20, and was
-stopped. ``abc pdr`` on the order task ran for 6 min and reached frame 4
-before it was stopped. Two runs to depth 10, one with frames of at most two
-cells and one with the memories left to the solver as arrays, had not
-finished step 8 when they were stopped after about 9 minutes.
+The order task is a bounded check to depth 10, steps 0 to 9 (``smtbmc`` with
+bitwuzla), and carries only the watched class's traffic: the other classes
+stay idle, to keep the unrolled model small. The cover task
+``cell_handover_cover`` (depth 10) reaches ``c_side_read`` and ``c_run_read``
+at step 9. X went through writer 1 before the switch, Y started the side
+run, the join wrote the hop cell, and the reader took X and then Y behind
+the hop cell. In ``c_run_read`` Y is a one-cell frame and the last frame of
+the list, so the side run has been read whole. Depth 10 is therefore the
+first depth that reaches a complete read of a side run after its join, and
+the order task checks every property on every trace up to it. It also
+reaches reads that come too early in shorter traces, which is where the
+planted fault of the side flag below shows.
+
+Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
+passed steps 0 to 8 in 6 min and then spent 15 min on step 9 without
+finishing it on a machine with a load of about 20, and was stopped. ``abc
+pdr`` on the order task ran for 6 min and reached frame 4 before it was
+stopped.
 
 k-induction of the order task was not attempted. It would need the same
 invariant over every cell of the lists as conservation. The reachable
@@ -469,7 +530,8 @@ conservation, and the bound of the order task is far below it.
 Planted faults
 """"""""""""""
 
-These are deliberate test bugs, each applied to a copy of ``gtm_cell.sv``.
+These are deliberate test bugs, each applied to a copy of ``gtm_cell.sv`` unless
+the row names another file.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +549,12 @@ These are deliberate test bugs, each applied to a copy of ``gtm_cell.sv``.
      - ``cell_handover_order``
      - ``a_x_side_hidden`` fails at step 6, where a side frame is read
        before any join of its class.
+   * - The reader starts a frame of the class it has just finished at the
+       old head, not at the link it has just read (``same_class`` bypass
+       left out of ``start_cell``, in ``gtm_cell_reader.sv``)
+     - ``cell_handover_order``
+     - ``a_x_once`` fails at step 6. With ``a_x_once``, ``a_y_once`` and
+       ``a_order`` removed, ``a_x_position`` fails at step 7.
 
 Bank allocator
 ^^^^^^^^^^^^^^
@@ -496,6 +564,12 @@ The harness ``dv/formal/cell/fv_cell_alloc.sv`` drives one
 of held cells. It proves by k-induction (k = 6) that every cell is in exactly
 one place (held outside, free in the bitmap, or once in the ready queue), that
 the ready queue never hands out a held cell and that the free count is right.
+The allocator's own checks are proved with them: no release of a cell that
+is free or queued, no two releases of one cell, no take without a ready
+cell, and a free count equal to the bitmap plus the queue. Two of these
+(two releases, a take without a ready cell) are also assumptions of the
+harness, so for them the proof only shows that the checks are consistent
+with the harness's rules.
 
 FIFO wrapper
 ~~~~~~~~~~~~
@@ -536,11 +610,11 @@ Simulation checkers
   that the free count stays below the pool less the tails, that no main tail
   is open on both writers and no SOF of either writer finds its main tail
   open on the other, that every frame is appended at most 24 cycles after its
-  EOF (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
+  EOF and every join entry at most 24 cycles after its join
+  (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
   append by one cycle. It reads the scrap count, the two release strobes and
-  the append FIFO head inside the pool, and keeps the waiting EOFs in a queue,
-  because frames are appended in EOF order. A join entry leaving the append
-  FIFO is not an EOF, so it is skipped. An ingress frame counts as on the main
+  the append FIFO head inside the pool, and keeps the waiting EOFs and joins
+  in a queue, because entries are appended in the order they were pushed. An ingress frame counts as on the main
   tail while the epoch of its SOF equals ``o_epoch`` of its class, which also
   moves a side frame open at its join to the main tail.
 - ``gtm_cell_sva`` also checks the hand-over. Every join starts a generation
@@ -553,7 +627,10 @@ Simulation checkers
   of an older generation than the last frame start read in its class
   (``p_handover_order``). A join must meet no frame open on its main tail
   (``p_join_no_open``), and a join request must not repeat before its join
-  (``p_join_once``). These are the concurrent forms of the hand-over
+  (``p_join_once``). Every good frame is also numbered in list order as in
+  the proof harness, a side frame by its place in the run plus the length
+  of the main list at its join, and every frame start read must be the next
+  number of its class (``p_read_position``). These are the concurrent forms of the hand-over
   properties above, for every pair of frames at once. They read the write,
   push, read-issue and join signals inside the pool.
 

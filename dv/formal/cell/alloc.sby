@@ -3,10 +3,10 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL gtm_cell_alloc.sv fv_cell_alloc.sv --top fv_cell_alloc
+read_slang --no-synthesis-define -DFORMAL gtm_cell_alloc.sv fv_cell_alloc.sv --top fv_cell_alloc
 prep -top fv_cell_alloc
 memory_map
 opt -fast

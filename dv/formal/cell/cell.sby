@@ -21,7 +21,7 @@ writer: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 
 [script]
-conserve: read_slang -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+conserve: read_slang --no-synthesis-define -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv fv_fifo_rtl.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 count: read_slang -DFORMAL -DFV_COUNT gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 writer: read_slang -DFORMAL -DFV_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
 progress: read_slang -DFORMAL -DFV_PROGRESS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
@@ -41,6 +41,7 @@ opt_clean
 gtm_ram_sp.sv
 ../../../rtl/common/gtm_rf_1r1w.sv
 ../../../rtl/common/gtm_fifo.sv
+../common/fv_fifo_rtl.sv
 ../../../rtl/cell/gtm_cell_alloc.sv
 ../../../rtl/cell/gtm_cell_scrap.sv
 ../../../rtl/cell/gtm_cell_bank.sv
