@@ -314,7 +314,7 @@ waits for the link of one hop cell, is bounded like a one-cell frame.
 Conservation
 ^^^^^^^^^^^^
 
-Conservation is checked to depth 6 only (``smtbmc`` with bitwuzla), and the
+Conservation is checked to depth 7 only (``smtbmc`` with bitwuzla), and the
 cell count and free count alone to depth 8 (``cell_cell_count``). Earlier
 revisions of this harness reported depth 11, but they asserted only
 ``a_free_bound``, because the conservation assertions sat in the RTL under
@@ -353,9 +353,9 @@ reaches every value, so the state with a count of 255 is at least 255 cycles
 from reset. Other lower bounds are shorter: the
 pool leaves reset with 16 free cells and takes at most one a cycle, so a full
 pool is at least 17 cycles from reset. A bounded check costs more with every
-step (about 100 s to depth 6 here), so depth 6 reaches neither a full pool nor,
-by the pipeline latencies of write, append, dequeue and read, the release of a
-cell that was read.
+step. On a machine with a load of about 20, step 5 took 41 s and step 6 took
+2.5 min, so depth 7 is as far as ``make formal`` goes, and it does not reach
+a full pool.
 
 No configuration of the RTL has a shorter diameter. The harness already
 runs the smallest pool that ``gtm_cell`` accepts (``NUM_CELLS`` 32, checked
@@ -371,7 +371,7 @@ The invariants listed above were not written, so k-induction was not run
 again.
 
 Conservation at four cells per class is therefore not proved. It is a
-bounded check to depth 6, the counts alone to depth 8. With the hand-over,
+bounded check to depth 7, the counts alone to depth 8. With the hand-over,
 conservation is checked by ``cell_handover_conserve``, which asserts the
 RTL's own conservation check in the hand-over harness with one class
 carrying traffic, side runs filling and joins taken, to the depth given in
@@ -516,6 +516,15 @@ the order task checks every property on every trace up to it. It also
 reaches reads that come too early in shorter traces, which is where the
 planted fault of the side flag below shows.
 
+The task ``cell_handover_conserve`` reads the same harness with the RTL's
+formal branches, with one class carrying traffic and no marked frames. It
+asserts the conservation check of ``gtm_cell``, which counts side runs and
+side tails, with the checks of the allocators, banks and scrap record and
+the writer properties above, to depth 8. The cover ``c_join_run`` shows a
+join that moves a side run at step JOINSTEP, so these traces contain
+hand-overs up to the join but not the read of a side run. A run to depth 10
+by hand spent 3.4 min on step 8 alone on a machine with a load of about 20.
+
 Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
 passed steps 0 to 8 in 6 min and then spent 15 min on step 9 without
 finishing it on a machine with a load of about 20, and was stopped. ``abc
@@ -566,10 +575,9 @@ one place (held outside, free in the bitmap, or once in the ready queue), that
 the ready queue never hands out a held cell and that the free count is right.
 The allocator's own checks are proved with them: no release of a cell that
 is free or queued, no two releases of one cell, no take without a ready
-cell, and a free count equal to the bitmap plus the queue. Two of these
-(two releases, a take without a ready cell) are also assumptions of the
-harness, so for them the proof only shows that the checks are consistent
-with the harness's rules.
+cell, and a free count equal to the bitmap plus the queue. Two of them (two
+releases of one cell, a take without a ready cell) restate assumptions of the
+harness, so the proof adds nothing for those two.
 
 FIFO wrapper
 ~~~~~~~~~~~~

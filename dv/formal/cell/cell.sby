@@ -6,7 +6,7 @@ progress
 
 [options]
 conserve: mode bmc
-conserve: depth 6
+conserve: depth 7
 count: mode bmc
 count: depth 8
 writer: mode prove

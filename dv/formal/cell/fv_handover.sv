@@ -575,6 +575,7 @@ module fv_handover
   // side run, both read
   always_comb begin
     if (i_rst_n && !init_r) begin
+      c_join_run: cover (join_watched && u_dut.join_hop);
       c_side_read: cover (y_read && y_side_r && x_writer1_r);
       // Y is a one-cell side frame and the last frame of the list, so the
       // whole run up to Y has been read

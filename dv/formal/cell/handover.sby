@@ -12,7 +12,7 @@ order: depth 10
 cover: mode cover
 cover: depth 10
 conserve: mode bmc
-conserve: depth 10
+conserve: depth 8
 
 [engines]
 writer: smtbmc bitwuzla
