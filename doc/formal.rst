@@ -236,8 +236,7 @@ so it holds for every class.
 With ``i_join`` low and one epoch, the side tails of this harness sit unused
 at their reset cells in every task but progress, so conservation counts them
 but never sees a side run move, and the writer proof never sees a side tail
-held. The hand-over has a
-harness of its own, described below.
+held. The hand-over has a harness of its own, described below.
 
 The writer proof used to show that no class has frames of both writers
 between SOF and append (``a_one_writer``). That rule went with the class
@@ -353,9 +352,10 @@ reaches every value, so the state with a count of 255 is at least 255 cycles
 from reset. Other lower bounds are shorter: the
 pool leaves reset with 16 free cells and takes at most one a cycle, so a full
 pool is at least 17 cycles from reset. A bounded check costs more with every
-step. On a machine with a load of about 20, step 5 took 41 s and step 6 took
-2.5 min, so depth 7 is as far as ``make formal`` goes, and it does not reach
-a full pool.
+step. On a machine with a load of about 20, step 5 took 41 s, step 6 took
+2.5 min and step 7 took 3.8 min, so depth 7 is as far as ``make formal``
+goes. A run to depth 8 by hand passed in 7.2 min. Neither reaches a full
+pool.
 
 No configuration of the RTL has a shorter diameter. The harness already
 runs the smallest pool that ``gtm_cell`` accepts (``NUM_CELLS`` 32, checked
@@ -521,8 +521,9 @@ formal branches, with one class carrying traffic and no marked frames. It
 asserts the conservation check of ``gtm_cell``, which counts side runs and
 side tails, with the checks of the allocators, banks and scrap record and
 the writer properties above, to depth 8. The cover ``c_join_run`` shows a
-join that moves a side run at step JOINSTEP, so these traces contain
-hand-overs up to the join but not the read of a side run. A run to depth 10
+join that moves a side run as early as step 3, so these traces contain
+joins and the cycles after them, but not the read of a side run, which
+comes at step 9 at the earliest. A run to depth 10
 by hand spent 3.4 min on step 8 alone on a machine with a load of about 20.
 
 Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
@@ -701,6 +702,13 @@ leaving spill mode by hand-overs (nine of them in ``handover_after_entry``).
 The hand-over checks have not been run against a planted fault in
 simulation.
 
+After ``p_read_position`` was added and join entries were put in the queue of
+``p_append_bound``, ``unit-cell`` with the same checkers added by hand passed
+all 44 tests. That bench takes no join, so neither change has yet met a
+hand-over in simulation. The top-level bench with the changed checker passes
+the Verilator lint of its file list, and no top-level test has been run with
+it.
+
 Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
@@ -718,13 +726,13 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` ran the proofs two at a time (``FORMAL_JOBS=2``) on a shared
-machine with a load of about 23 on 8 cores, while other Verilator builds and
-a layout ran beside it. The times are wall times from that one run and are
-much slower than on an idle machine. The whole target took 21 min 42 s, of
-which it spent 10 min on the processor. Note that ``cell_cell_progress``
-took 881 s, close to the 900 s time-out, against 273 s in an earlier run at a
-load of about 14.
+``make formal`` ran the 14 proofs two at a time (``FORMAL_JOBS=2``) on a
+shared machine with a load between 14 and 24 on 8 cores, while other
+Verilator builds, proofs and a layout ran beside it. The whole target took
+20 min 24 s. The times are wall times from that one run and are much slower
+than on an idle machine, where the target has not been timed with these
+tasks. Note that ``cell_handover_order`` took 780 s, close to the 900 s
+time-out, against 471 s in a run by hand at a load of about 16.
 
 .. list-table::
    :header-rows: 1
@@ -736,52 +744,56 @@ load of about 14.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 116 s
+     - 68 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 36 s
+     - 26 s
    * - ``cell_alloc``
-     - smtbmc yices
-     - proved, k-induction with k = 6
-     - 140 s
+     - smtbmc bitwuzla
+     - proved, k-induction with k = 6, with the RTL's checks
+     - 84 s
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
-     - bounded, depth 6
-     - 194 s
+     - bounded, depth 7, with the RTL's checks
+     - 362 s
    * - ``cell_cell_count``
      - smtbmc bitwuzla
      - bounded, depth 8
-     - 322 s
+     - 90 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 28 s
+     - 10 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
-     - proved, k-induction with k = 1
-     - 881 s
+     - proved, k-induction with k = 1, joins free
+     - 365 s
    * - ``cell_handover_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 2
-     - 19 s
+     - 13 s
    * - ``cell_handover_order``
      - smtbmc bitwuzla
-     - bounded, depth 9
-     - 468 s
+     - bounded, depth 10
+     - 780 s
    * - ``cell_handover_cover``
      - smtbmc bitwuzla
-     - ``c_side_read`` reached at step 9
-     - 316 s
+     - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read`` at step 9
+     - 206 s
+   * - ``cell_handover_conserve``
+     - smtbmc bitwuzla
+     - bounded, depth 8, with the RTL's checks
+     - 172 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
-     - 6 s
+     - 2 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 35 s
+     - 13 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 5 s
+     - 2 s
