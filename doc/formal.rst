@@ -28,9 +28,10 @@ which defines ``SYNTHESIS`` around it alone. The FIFO has proofs of its own.
 
 - ``cell_alloc``: the release, take and count checks of
   ``gtm_cell_alloc``, proved.
-- ``cell_cell_conserve``: the conservation and ready-cell checks of
-  ``gtm_cell``, the read and push checks of both banks and the overflow
-  check of the scrap record, bounded like the task.
+- ``cell_cell_conserve`` and ``cell_handover_conserve``: the conservation
+  and ready-cell checks of ``gtm_cell``, the checks of both allocators, the
+  read and push checks of both banks and the overflow check of the scrap
+  record, bounded like the tasks.
 
 The tasks with cut points remove the RTL's assertions, because a cut net
 breaks them, and assert only what the harness states.
@@ -205,6 +206,12 @@ notes:
        ``a_unwritten_distinct``, ``a_alloc_ready``, ``a_free_bound``,
        ``a_read_allowed``, ``a_queue_room``, ``a_scrap_room``
      - ``cell_cell_conserve``
+   * - Writer state agrees with the pool: open flags and class, the cell
+       count of the open ingress frame and its scrap record, busy writer-1
+       frames, and class counts that cover the open frames
+     - ``a_inv_wr0_open``, ``a_inv_wr1_open``, ``a_inv_wr0_cells``,
+       ``a_inv_scrap_frame``, ``a_inv_busy_open``, ``a_inv_open_cells``
+     - ``cell_cell_conserve``
    * - The cell count and the free count alone (the first two above)
      - ``a_count``, ``a_count_banks``
      - ``cell_cell_count``
@@ -367,8 +374,24 @@ diameter as it is.
 ``abc pdr`` was run again on the count task as it now stands. In 6 minutes
 it proved one of the three assertions of the task, went through ten passes
 without deciding the other two, and reached frame 10 before it was stopped.
-The invariants listed above were not written, so k-induction was not run
-again.
+
+The conservation task now carries the invariants that tie the writers to
+the pool, and they are checked with it (``a_inv_*``): the pool's open flags
+and open class match the harness, the cell count of the open ingress frame
+and its scrap record match the harness's beat count, an open writer-1 frame
+is counted busy, and every class counts at least the cells of its open
+frames. We ran the task by hand as k-induction while adding them. With
+none (k = 4) the step failed on ``a_open_exclusive``. With the open flags
+(k = 3) it failed on ``a_scrap_room`` and ``a_unwritten_distinct``, with the
+scrap record next on ``a_conservation`` at a scrapped frame whose class
+counted fewer cells than the frame, and with all of them on
+``a_conservation`` and ``a_unwritten_distinct``, from a state in which the
+reader issues a cell of a class whose count is zero. That is the per-cell
+list invariant above. The
+reader's head, held and next cells, the link words in the banks and in their
+write queues and the frame table would all have to be tied to the class
+lists, and the allocator timing invariant would follow it. We did not write
+these, so conservation still does not close by induction.
 
 Conservation at four cells per class is therefore not proved. It is a
 bounded check to depth 7, the counts alone to depth 8. With the hand-over,
@@ -494,7 +517,8 @@ at all, because the reader is a free input that may stop.
 The writer task is proved by k-induction (k = 2) with the cut points and the
 append FIFO facts of ``cell_cell_writer``. Room in the append FIFO for every
 EOF is one of these facts. ``cell_cell_progress`` proves it with ``i_join``
-and the ingress epochs free, so it holds with joins. The invariants of the task say that the pool's
+and the ingress epochs free, so it holds with joins. The invariants of the
+task say that the pool's
 open flags match the harness, that the pool's side flag of an open writer-0
 frame is set exactly when that frame's epoch is not the list epoch, that a
 join request is pending exactly while the spill unit's epoch differs from the
@@ -523,8 +547,8 @@ side tails, with the checks of the allocators, banks and scrap record and
 the writer properties above, to depth 8. The cover ``c_join_run`` shows a
 join that moves a side run as early as step 3, so these traces contain
 joins and the cycles after them, but not the read of a side run, which
-comes at step 9 at the earliest. A run to depth 10
-by hand spent 3.4 min on step 8 alone on a machine with a load of about 20.
+comes at step 9 at the earliest. A run to depth 10 by hand spent 3.4 min on
+step 8 alone on a machine with a load of about 20.
 
 Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
 passed steps 0 to 8 in 6 min and then spent 15 min on step 9 without
@@ -623,9 +647,10 @@ Simulation checkers
   (``p_append_bound``), and that ``o_wr1_append`` follows every writer-1
   append by one cycle. It reads the scrap count, the two release strobes and
   the append FIFO head inside the pool, and keeps the waiting EOFs and joins
-  in a queue, because entries are appended in the order they were pushed. An ingress frame counts as on the main
-  tail while the epoch of its SOF equals ``o_epoch`` of its class, which also
-  moves a side frame open at its join to the main tail.
+  in a queue, because entries are appended in the order they were pushed.
+  An ingress frame counts as on the main tail while the epoch of its SOF
+  equals ``o_epoch`` of its class, which also moves a side frame open at its
+  join to the main tail.
 - ``gtm_cell_sva`` also checks the hand-over. Every join starts a generation
   of its class. A writer-1 frame belongs to the list's generation, and an
   ingress frame to the next one when its epoch is not the list epoch. Each
@@ -639,9 +664,9 @@ Simulation checkers
   (``p_join_once``). Every good frame is also numbered in list order as in
   the proof harness, a side frame by its place in the run plus the length
   of the main list at its join, and every frame start read must be the next
-  number of its class (``p_read_position``). These are the concurrent forms of the hand-over
-  properties above, for every pair of frames at once. They read the write,
-  push, read-issue and join signals inside the pool.
+  number of its class (``p_read_position``). These are the concurrent forms
+  of the hand-over properties above, for every pair of frames at once. They
+  read the write, push, read-issue and join signals inside the pool.
 
 The ring account of the checker is kept in charge, not in frames, because the
 spill unit may return a skipped run of several frames at once and a segment
@@ -779,7 +804,8 @@ time-out, against 471 s in a run by hand at a load of about 16.
      - 780 s
    * - ``cell_handover_cover``
      - smtbmc bitwuzla
-     - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read`` at step 9
+     - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read``
+       at step 9
      - 206 s
    * - ``cell_handover_conserve``
      - smtbmc bitwuzla

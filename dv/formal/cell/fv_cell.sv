@@ -457,6 +457,20 @@ module fv_cell
       end
       a_scrap_room: assert (int'(u_dut.u_scrap.rel_cnt_r) + int'(u_dut.u_scrap.frame_cnt_r)
                             <= FRAME_CELLS);
+
+      // Induction invariants
+      a_inv_wr0_open: assert (u_dut.wr0_open_r == wr0_open_r
+                              && (!wr0_open_r || u_dut.wr0_class_r == wr0_cls_r));
+      a_inv_wr1_open: assert (u_dut.wr1_open_r == wr1_open_r);
+      a_inv_wr0_cells: assert (!wr0_open_r || u_dut.wr0_cells_r == wr0_cnt_r);
+      a_inv_scrap_frame: assert (int'(u_dut.u_scrap.frame_cnt_r)
+                                 == (wr0_open_r ? int'(wr0_cnt_r) : 0));
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        assert (!wr1_open_r[c] || wr1_busy_r[c] != '0);  // a_inv_busy_open
+        assert (int'(class_cells[c])  // a_inv_open_cells
+                >= (wr0_open_r && wr0_cls_r == CLASS_W'(c) ? int'(wr0_cnt_r) : 0)
+                   + (wr1_open_r[c] ? int'(wr1_cnt_r[c]) : 0));
+      end
 `endif
 
 `ifdef FV_WRITER

@@ -556,8 +556,6 @@ module fv_handover
       end
       if (x_read) begin
         a_x_side_hidden: assert (!x_side_r || x_joined_r);
-      end
-      if (x_read) begin
         a_x_position: assert (x_pos_known_r && starts_read_r == x_pos_r);
       end
       if (u_dut.rd_issue && u_dut.rd_issue_cell == x_cell_r && x_state_r == MARK_READ) begin

@@ -197,18 +197,18 @@ module gtm_cell_sva
   // tail at its EOF, and a side-run frame by its place in the run, behind
   // the main list as it stood at the join. Frame starts must be read in
   // exactly this order, one each.
-  int                      main_count_r[NUM_CLASSES];
-  int                      side_count_r[NUM_CLASSES];
-  int                      starts_read_r[NUM_CLASSES];
-  int                      join_base_r[NUM_CLASSES][int];  // by generation
-  int                      cell_pos_r[NUM_CELLS];
-  logic [NUM_CELLS-1:0]    cell_in_run_r;
-  logic [$clog2(NUM_CELLS)-1:0] wr0_first_r;
+  int                                            main_count_r[NUM_CLASSES];
+  int                                            side_count_r[NUM_CLASSES];
+  int                                            starts_read_r[NUM_CLASSES];
+  int                                            join_base_r[NUM_CLASSES][int];  // by generation
+  int                                            cell_pos_r[NUM_CELLS];
+  logic [NUM_CELLS-1:0]                          cell_in_run_r;
+  logic [$clog2(NUM_CELLS)-1:0]                  wr0_first_r;
   logic [NUM_CLASSES-1:0][$clog2(NUM_CELLS)-1:0] wr1_first_r;
-  logic [$clog2(NUM_CELLS)-1:0] eof_first;
-  logic                    eof_good;
-  logic                    eof_in_run;
-  int                      start_pos;
+  logic [$clog2(NUM_CELLS)-1:0]                  eof_first;
+  logic                                          eof_good;
+  logic                                          eof_in_run;
+  int                                            start_pos;
 
   always_comb begin
     if (wr_beat.sof) begin
@@ -245,13 +245,13 @@ module gtm_cell_sva
         end
       end
       if (eof_good && eof_in_run) begin
-        cell_pos_r[eof_first]       <= side_count_r[wr_beat.cls];
-        cell_in_run_r[eof_first]    <= 1'b1;
-        side_count_r[wr_beat.cls]   <= side_count_r[wr_beat.cls] + 1;
+        cell_pos_r[eof_first]     <= side_count_r[wr_beat.cls];
+        cell_in_run_r[eof_first]  <= 1'b1;
+        side_count_r[wr_beat.cls] <= side_count_r[wr_beat.cls] + 1;
       end else if (eof_good) begin
-        cell_pos_r[eof_first]       <= main_count_r[wr_beat.cls];
-        cell_in_run_r[eof_first]    <= 1'b0;
-        main_count_r[wr_beat.cls]   <= main_count_r[wr_beat.cls] + 1;
+        cell_pos_r[eof_first]     <= main_count_r[wr_beat.cls];
+        cell_in_run_r[eof_first]  <= 1'b0;
+        main_count_r[wr_beat.cls] <= main_count_r[wr_beat.cls] + 1;
       end
       if (join_go) begin
         join_base_r[join_class][list_gen_r[join_class] + 1] <= main_count_r[join_class];
@@ -288,7 +288,7 @@ module gtm_cell_sva
   else $error("gtm_cell_sva: writer-0 SOF of class %0d while writer 1 holds its main tail", i_wr0_beat.cls);
   p_append_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     append |-> eof_waiting)
-  else $error("gtm_cell_sva: append without a waiting EOF");
+  else $error("gtm_cell_sva: append without a waiting EOF or join");
   p_append_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     eof_waiting |-> cycle_r - eof_oldest <= longint'(APPEND_BOUND))
   else $error("gtm_cell_sva: frame not appended %0d cycles after its EOF", APPEND_BOUND);
