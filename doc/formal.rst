@@ -757,7 +757,10 @@ Verilator builds, proofs and a layout ran beside it. The whole target took
 20 min 24 s. The times are wall times from that one run and are much slower
 than on an idle machine, where the target has not been timed with these
 tasks. Note that ``cell_handover_order`` took 780 s, close to the 900 s
-time-out, against 471 s in a run by hand at a load of about 16.
+time-out, against 471 s in a run by hand at a load of about 16. The
+``a_inv_*`` assertions of ``cell_cell_conserve`` were added after this run.
+The task with them was run again alone and passed to depth 7 in 173 s at a
+load of about 15.
 
 .. list-table::
    :header-rows: 1
