@@ -498,6 +498,7 @@ released unread. Other frames may be errored, including one open at a join.
      - ``a_main_one_writer``, ``a_wr1_not_on_wr0``, ``a_wr0_not_on_wr1``,
        ``a_join_no_open``, ``a_join_once``
      - ``cell_handover_writer``, also asserted in ``cell_handover_order``
+       and ``cell_handover_conserve``
 
 List order is counted in the harness. A good frame that ends on the main tail
 takes the next number of the main list at its EOF. A good side frame takes
@@ -518,14 +519,14 @@ The writer task is proved by k-induction (k = 2) with the cut points and the
 append FIFO facts of ``cell_cell_writer``. Room in the append FIFO for every
 EOF is one of these facts. ``cell_cell_progress`` proves it with ``i_join``
 and the ingress epochs free, so it holds with joins. The invariants of the
-task say that the pool's
-open flags match the harness, that the pool's side flag of an open writer-0
-frame is set exactly when that frame's epoch is not the list epoch, that a
-join request is pending exactly while the spill unit's epoch differs from the
-list epoch, that the spill unit's epoch equals the list epoch whenever
-admission's does, that the open writer-0 frame carries admission's epoch, and
-that the writer-1 frames of the class counted per epoch add up to those
-between SOF and ``o_wr1_append``, with an open one in the list epoch.
+task say that the pool's open flags match the harness, that the pool's side
+flag of an open writer-0 frame is set exactly when that frame's epoch is not
+the list epoch, that a join request is pending exactly while the spill unit's
+epoch differs from the list epoch, that the spill unit's epoch equals the list
+epoch whenever admission's does, that the open writer-0 frame carries
+admission's epoch, and that the writer-1 frames of the class counted per epoch
+add up to those between SOF and ``o_wr1_append``, with an open one in the list
+epoch.
 
 The order task is a bounded check to depth 10, steps 0 to 9 (``smtbmc`` with
 bitwuzla), and carries only the watched class's traffic: the other classes
