@@ -753,15 +753,13 @@ Results
 ~~~~~~~
 
 ``make formal`` ran the 14 proofs two at a time (``FORMAL_JOBS=2``) on a
-shared machine with a load between 14 and 24 on 8 cores, while other
-Verilator builds, proofs and a layout ran beside it. The whole target took
-20 min 24 s. The times are wall times from that one run and are much slower
-than on an idle machine, where the target has not been timed with these
-tasks. Note that ``cell_handover_order`` took 780 s, close to the 900 s
-time-out, against 471 s in a run by hand at a load of about 16. The
-``a_inv_*`` assertions of ``cell_cell_conserve`` were added after this run.
-The task with them was run again alone and passed to depth 7 in 173 s at a
-load of about 15.
+shared machine with a load of about 16 on 8 cores, while other Verilator
+builds, proofs and a layout ran beside it. The whole target took 15 min 58 s.
+The times are wall times from that one run and are much slower than on an
+idle machine, where the target has not been timed with these tasks. An
+earlier run of the same tasks, without the ``a_inv_*`` assertions, took
+20 min 24 s at a load between 14 and 24, and there ``cell_handover_order``
+took 780 s, close to the 900 s time-out.
 
 .. list-table::
    :header-rows: 1
@@ -773,11 +771,11 @@ load of about 15.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 68 s
+     - 61 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 26 s
+     - 21 s
    * - ``cell_alloc``
      - smtbmc bitwuzla
      - proved, k-induction with k = 6, with the RTL's checks
@@ -785,11 +783,11 @@ load of about 15.
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 7, with the RTL's checks
-     - 362 s
+     - 304 s
    * - ``cell_cell_count``
      - smtbmc bitwuzla
      - bounded, depth 8
-     - 90 s
+     - 84 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
@@ -797,32 +795,32 @@ load of about 15.
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1, joins free
-     - 365 s
+     - 238 s
    * - ``cell_handover_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 2
-     - 13 s
+     - 10 s
    * - ``cell_handover_order``
      - smtbmc bitwuzla
      - bounded, depth 10
-     - 780 s
+     - 583 s
    * - ``cell_handover_cover``
      - smtbmc bitwuzla
      - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read``
        at step 9
-     - 206 s
+     - 149 s
    * - ``cell_handover_conserve``
      - smtbmc bitwuzla
      - bounded, depth 8, with the RTL's checks
-     - 172 s
+     - 119 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
-     - 2 s
+     - 1 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 13 s
+     - 9 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
