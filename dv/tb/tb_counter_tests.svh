@@ -277,19 +277,24 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "counter_wrap": begin
-        test_counter_wrap();
-        report();
-      end
-      "counter_tear": begin
-        test_counter_tear();
-        report();
-      end
-      "counter_clear_cases": begin
-        test_counter_clear_cases();
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name == "counter_wrap") begin
+      test_counter_wrap();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "counter_tear") begin
+      test_counter_tear();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "counter_clear_cases") begin
+      test_counter_clear_cases();
+      report();
+    end
   end

@@ -627,43 +627,64 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "deep_pause_refill": begin
-        test_deep_pause_refill();
-        report();
-      end
-      "deep_exit_inflight": begin
-        test_deep_exit_inflight();
-        report();
-      end
-      "deep_jumbo_segment": begin
-        test_deep_jumbo_segment();
-        report();
-      end
-      "deep_slverr_intact": begin
-        test_deep_slverr(1'b0);
-        report();
-      end
-      "deep_slverr_garbage": begin
-        test_deep_slverr(1'b1);
-        report();
-      end
-      "deep_wr_err": begin
-        test_deep_wr_err();
-        report();
-      end
-      "deep_r1_eight", "deep_r1_eight_100km": begin
-        test_deep_r1_eight();
-        report();
-      end
-      "deep_r5_reserve", "deep_r5_full", "deep_r5_race": begin
-        test_deep_r5_reserve(test_name == "deep_r5_full", test_name == "deep_r5_race");
-        report();
-      end
-      "deep_line_rate_small": begin
-        test_deep_line_rate_small();
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name == "deep_pause_refill") begin
+      test_deep_pause_refill();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "deep_exit_inflight") begin
+      test_deep_exit_inflight();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "deep_jumbo_segment") begin
+      test_deep_jumbo_segment();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"deep_slverr_intact", "deep_slverr_garbage"}) begin
+      test_deep_slverr(test_name == "deep_slverr_garbage");
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "deep_wr_err") begin
+      test_deep_wr_err();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"deep_r1_eight", "deep_r1_eight_100km"}) begin
+      test_deep_r1_eight();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"deep_r5_reserve", "deep_r5_full", "deep_r5_race"}) begin
+      test_deep_r5_reserve(test_name == "deep_r5_full", test_name == "deep_r5_race");
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "deep_line_rate_small") begin
+      test_deep_line_rate_small();
+      report();
+    end
   end

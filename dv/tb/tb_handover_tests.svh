@@ -225,45 +225,26 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "handover_after_entry": begin
-        test_handover_directed(1'b1);
-        report();
-      end
-      "handover_join_before_append": begin
-        test_handover_directed(1'b0);
-        report();
-      end
-      "handover_60": begin
-        test_handover_steady(60);
-        report();
-      end
-      "handover_65": begin
-        test_handover_steady(65);
-        report();
-      end
-      "handover_300": begin
-        test_handover_steady(300);
-        report();
-      end
-      "handover_1500": begin
-        test_handover_steady(1500);
-        report();
-      end
-      "handover_9212": begin
-        test_handover_steady(9212);
-        report();
-      end
-      "handover_mix": begin
-        test_handover_steady(0);
-        report();
-      end
-      "handover_churn": begin
-        test_handover_churn();
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name inside {"handover_after_entry", "handover_join_before_append"}) begin
+      test_handover_directed(test_name == "handover_after_entry");
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"handover_60", "handover_65", "handover_300", "handover_1500", "handover_9212", "handover_mix"}) begin
+      test_handover_steady(test_name == "handover_mix" ? 0 : test_name.substr(9, test_name.len() - 1).atoi());
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "handover_churn") begin
+      test_handover_churn();
+      report();
+    end
   end
 
   string handover_test_names[$] = '{"handover_60", "handover_65", "handover_300", "handover_1500", "handover_9212",

@@ -97,11 +97,8 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "deep_s2_guarantee": begin
-        test_deep_s2_guarantee();
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name == "deep_s2_guarantee") begin
+      test_deep_s2_guarantee();
+      report();
+    end
   end

@@ -918,45 +918,74 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "reg_map": begin
-        test_reg_map();
-        report();
-      end
-      "reg_header": begin
-        test_reg_header();
-        report();
-      end
-      "counters_mixed": begin
-        test_counters_mixed();
-        report();
-      end
-      "counter_race": begin
-        test_counter_race();
-        report();
-      end
-      "irq_overrun": begin
-        test_irq_overrun();
-        report();
-      end
-      "irq_seg_drop": begin
-        test_irq_seg_drop();
-        report();
-      end
-      "reg_spill_refuse": begin
-        test_reg_spill_refuse();
-        report();
-      end
-      "reg_reset_mid": begin
-        test_reg_reset_mid();
-        report();
-      end
-      "reg_hbm_clk_en": begin
-        test_reg_hbm_clk_en();
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name == "reg_map") begin
+      test_reg_map();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "reg_header") begin
+      test_reg_header();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "counters_mixed") begin
+      test_counters_mixed();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "counter_race") begin
+      test_counter_race();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "irq_overrun") begin
+      test_irq_overrun();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "irq_seg_drop") begin
+      test_irq_seg_drop();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "reg_spill_refuse") begin
+      test_reg_spill_refuse();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "reg_reset_mid") begin
+      test_reg_reset_mid();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "reg_hbm_clk_en") begin
+      test_reg_hbm_clk_en();
+      report();
+    end
   end
 
   string reg_test_names[$] = '{"reg_map", "reg_header", "counters_mixed", "counter_race", "irq_overrun",

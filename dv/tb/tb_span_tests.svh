@@ -315,25 +315,26 @@
 
   initial begin
     wait (test_started);
-    case (test_name)
-      "span_km_sweep": begin
-        test_span_km_sweep();
-        report();
-      end
-      "alpha_shares": begin
-        test_alpha_shares();
-        report();
-      end
-      "lossless_100km": begin
-        test_lossless_100km(8'hFF);
-        report();
-      end
-      "lossless_mix_100km": begin
-        test_lossless_100km(8'h3F);
-        report();
-      end
-      default: ;
-    endcase
+    if (test_name == "span_km_sweep") begin
+      test_span_km_sweep();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "alpha_shares") begin
+      test_alpha_shares();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"lossless_100km", "lossless_mix_100km"}) begin
+      test_lossless_100km(test_name == "lossless_100km" ? 8'hFF : 8'h3F);
+      report();
+    end
   end
 
   string span_test_names[$] = '{"span_km_sweep", "alpha_shares", "lossless_100km", "lossless_mix_100km"};

@@ -601,7 +601,16 @@
     check_counters();
   endtask
 
-  // One process per test keeps each generated coroutine small.
+  // Local rate from a test name ending in 25, 50 or 100
+  function automatic gtm_rate_e rate_from_name(string name);
+    case (name.substr(name.len() - 2, name.len() - 1))
+      "25": return RATE_25G;
+      "50": return RATE_50G;
+      default: return RATE_100G;
+    endcase
+  endfunction
+
+  // One process per test task keeps each generated coroutine small.
   bit   test_started = 1'b0;
   string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_s2_guarantee", "deep_r5_full", "deep_r5_race", "deep_line_rate_small", "line_rate_100km", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
 
@@ -639,14 +648,6 @@
 
   initial begin
     wait (test_started);
-    if (test_name == "line_rate_100km") begin
-      test_line_rate(1'b1);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
     if (test_name == "smoke") begin
       test_smoke();
       report();
@@ -663,8 +664,8 @@
 
   initial begin
     wait (test_started);
-    if (test_name == "line_rate") begin
-      test_line_rate(1'b0);
+    if (test_name inside {"line_rate", "line_rate_100km"}) begin
+      test_line_rate(test_name == "line_rate_100km");
       report();
     end
   end
@@ -695,24 +696,8 @@
 
   initial begin
     wait (test_started);
-    if (test_name == "pause_react_25") begin
-      test_pause_react(RATE_25G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "pause_react_50") begin
-      test_pause_react(RATE_50G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "pause_react_100") begin
-      test_pause_react(RATE_100G);
+    if (test_name inside {"pause_react_25", "pause_react_50", "pause_react_100"}) begin
+      test_pause_react(rate_from_name(test_name));
       report();
     end
   end
@@ -775,48 +760,16 @@
 
   initial begin
     wait (test_started);
-    if (test_name == "r11_refresh_25") begin
-      test_r11_refresh(RATE_25G);
+    if (test_name inside {"r11_refresh_25", "r11_refresh_50", "r11_refresh_100"}) begin
+      test_r11_refresh(rate_from_name(test_name));
       report();
     end
   end
 
   initial begin
     wait (test_started);
-    if (test_name == "r11_refresh_50") begin
-      test_r11_refresh(RATE_50G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "r11_refresh_100") begin
-      test_r11_refresh(RATE_100G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "r12_react_25") begin
-      test_r12_react(RATE_25G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "r12_react_50") begin
-      test_r12_react(RATE_50G);
-      report();
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "r12_react_100") begin
-      test_r12_react(RATE_100G);
+    if (test_name inside {"r12_react_25", "r12_react_50", "r12_react_100"}) begin
+      test_r12_react(rate_from_name(test_name));
       report();
     end
   end
