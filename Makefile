@@ -18,6 +18,15 @@ UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
 MUTANT_IDS   ?=
+# Bench C++ goes through ccache when it is installed, with the cache in the
+# build folder. Planted-fault copies share it, so a fault recompiles only the
+# files that it changes.
+OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+# Every top bench build holds TOP_LOCK when it is set, so that a shared
+# machine runs one at a time.
+TOP_LOCK   ?=
 
 .PHONY: all lint elab test test-unit test-top clean $(addprefix unit-,$(UNITS))
 .SECONDEXPANSION:
@@ -116,7 +125,7 @@ $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 $(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
                   $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
+	$(if $(TOP_LOCK),flock $(TOP_LOCK)) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o ../Vtb
 
 # A suite runs again when its binary, list or inputs change, and always when a
@@ -143,6 +152,10 @@ test-top: $(BUILD)/top/logs/summary
 	@$(call sum_results,$<,1)
 
 test-unit: $(addprefix unit-,$(UNITS))
+
+# Every bench binary, without running a test
+.PHONY: benches
+benches: $(foreach suite,$(SUITES),$(BUILD)/$(suite)/Vtb)
 
 test: $(SUMMARIES)
 	@$(call sum_results,$(SUMMARIES),$(words $(SUITES)))
@@ -174,7 +187,8 @@ test-top-long: $(BUILD)/top/Vtb
 .PHONY: mutants
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS) --build $(BUILD) \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
+	  $(if $(TOP_LOCK),--top-lock $(TOP_LOCK))
 
 # COVERAGE
 # Line, branch and cover-point coverage of rtl/ over the runs of make test,
