@@ -443,6 +443,17 @@ def record(args):
     unknown = set(done) - {row["id"] for row in table}
     if unknown:
         raise SystemExit(f"rows not in the table: {' '.join(sorted(unknown))}")
+
+    # The commit that writes the table is the base for finding moved lines,
+    # so every row must sit exactly at its line number here.
+    for row in table:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if number > len(lines) or squeeze(lines[number - 1]) != squeeze(row["old"]):
+            raise SystemExit(f"{row['id']}: {row['file']} line {number} is not the old text; "
+                             "fix the line numbers first")
+
     for row in table:
         if row["id"] in done:
             row.update({field: done[row["id"]][field] for field in RESULT_FIELDS})
