@@ -227,9 +227,9 @@ def cause(output):
         name = os.path.basename(match[1])
         where = "RTL" if any(name in files for _, _, files in os.walk(os.path.join(ROOT, "rtl"))) else "bench"
         signs.append((match.start(), f"{where} assertion {name}"))
-    match = re.search(r"^TEST FAILED: ?(.*)", output, re.M)
+    match = re.search(r"^TEST FAILED:(?!\s*watchdog)\s*(.*)", output, re.M)
     if match:
-        signs.append((match.start(), "test check: " + match[1].strip().replace("\t", " ")[:60]))
+        signs.append((match.start(), "test check: " + match[1].strip().replace("\t", " ")[:100]))
     match = re.search(r"^%Error", output, re.M)
     if match:
         signs.append((match.start(), "simulator error"))
