@@ -216,7 +216,7 @@ def test_line(suite, test):
     raise SystemExit(f"test {suite}:{test} is not in its list")
 
 
-def cause(output):
+def cause(output, status):
     """What stopped a failing run, from the first sign of it in the log."""
     signs = []
     match = re.search(r"^TEST FAILED: watchdog", output, re.M)
@@ -233,7 +233,9 @@ def cause(output):
     match = re.search(r"^%Error", output, re.M)
     if match:
         signs.append((match.start(), "simulator error"))
-    return min(signs)[1] if signs else "no pass line"
+    if signs:
+        return min(signs)[1]
+    return f"exit status {status}, no pass line" if status else "no pass line"
 
 
 def simulate(binary, suite, test, log):
@@ -250,7 +252,7 @@ def simulate(binary, suite, test, log):
         handle.write(output)
     passed = sim.returncode == 0 and re.search(r"^TEST PASSED", output, re.M) \
         and not re.search(r"^(TEST FAILED|%Error)|Assertion failed", output, re.M)
-    return ("passed", "") if passed else ("failed", cause(output))
+    return ("passed", "") if passed else ("failed", cause(output, sim.returncode))
 
 
 def make_bench(tree, build, target, jobs, lock):
