@@ -285,7 +285,7 @@ def run_base(binary, suite, name, work):
     return "passed" if outcome == "passed" else "base fails"
 
 
-def run_one(row, work, jobs, base, lock):
+def run_one(row, work, jobs, base, lock, revision):
     """Outcome, what caught the fault, build seconds and test seconds of one row."""
     if row["test"] == "waived":
         return "waived", "", 0.0, 0.0
@@ -297,7 +297,7 @@ def run_one(row, work, jobs, base, lock):
     tree = os.path.join(work, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", revision], capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
 
     path = os.path.join(tree, row["file"])
@@ -387,6 +387,8 @@ def run(args):
         print(f"{len(rows) - len(lost)} of {len(rows)} lines found")
         return 1 if lost else 0
     check_tree()
+    revision = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", "HEAD"],
+                              capture_output=True, text=True, check=True).stdout.strip()
 
     # Copies compile through the unchanged build's compiler cache, so a fault
     # recompiles only the C++ files that it changes.
@@ -401,7 +403,7 @@ def run(args):
         def one(row):
             if row["id"] in lost:
                 return lost[row["id"]], "", 0.0, 0.0
-            result = run_one(row, work, args.build_jobs, base, args.top_lock)
+            result = run_one(row, work, args.build_jobs, base, args.top_lock, revision)
             outcome, how, build_seconds, test_seconds = result
             note = waivers[row["id"]] if outcome == "waived" else f"{row['test']}  {how}".rstrip()
             print(f"{row['id']} {row['unit']:5} {outcome:16} build {build_seconds:4.0f} s  "
@@ -418,17 +420,15 @@ def run(args):
     gone = [row["id"] for row, outcome in zip(rows, outcomes) if outcome in ("line gone", "ambiguous")]
     if gone:
         print(f"rows whose line is gone or ambiguous: {' '.join(gone)}; fix the line or take the row out")
-    save_results(rows, results, os.path.join(work, "results.tsv"))
+    save_results(rows, results, revision, os.path.join(work, "results.tsv"))
     killed = outcomes.count("killed")
     failed = sum(outcome in FAILED_OUTCOMES for outcome in outcomes)
     print(f"mutants: {killed} caught, {failed} not caught, {outcomes.count('waived')} waived")
     return 0 if failed == 0 else 1
 
 
-def save_results(rows, results, path):
+def save_results(rows, results, revision, path):
     """Outcome of each row run, with the commit it was run on, for the record command."""
-    revision = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", "HEAD"],
-                              capture_output=True, text=True, check=True).stdout.strip()
     with open(path, "w", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         writer.writerow(["id"] + RESULT_FIELDS)
