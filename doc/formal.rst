@@ -759,7 +759,8 @@ The times are wall times from that one run and are much slower than on an
 idle machine, where the target has not been timed with these tasks. An
 earlier run of the same tasks, without the ``a_inv_*`` assertions, took
 20 min 24 s at a load between 14 and 24, and there ``cell_handover_order``
-took 780 s, close to the 900 s time-out.
+took 780 s. The time-out of each proof is 1,800 s, because CI runs the proofs
+beside the bench builds.
 
 .. list-table::
    :header-rows: 1

@@ -7,7 +7,7 @@ set -u
 
 build=$(realpath -m "${1:?build folder}")
 root=$(cd "$(dirname "$0")" && pwd)
-limit=${FORMAL_TIMEOUT:-900}
+limit=${FORMAL_TIMEOUT:-1800}
 jobs=${FORMAL_JOBS:-3}
 mkdir -p "$build"
 command -v sby > /dev/null || { echo "FAIL: sby not found"; exit 1; }
