@@ -132,6 +132,22 @@ high, where a cycle whose beat is the SOF of a hand-over (``adm_s2l``) counts
 twice. A hand-over costs pool B one cell at its join, which pool B reserves
 from the cycle that SOF beat reaches it, so its lag is that of a beat. Room in the staging is ``i_spill_room`` in cycle ``t-1``.
 
+Reserve kept for the spill unit (``adm_s2l`` only). The spill unit claims
+pool B cells for refill reads, drain-through frames and guarantees against an
+``i_pool_avail`` as old as the one admission uses, and the ``RESERVE_CELLS``
+floor covers both sides' claims only while admission keeps the reserve. So
+while any class is live in the spill unit, that is its spill bit is set or
+its epoch differs from ``i_pool_epoch`` in cycle ``t-1`` (a hand-over that
+has not joined), a frame for pool B also needs::
+
+   i_pool_avail(t-2) - N - 1 >= reserve_cells
+
+While ``enable`` is set this only restates the set rule below, because a SOF
+that fails it is steered to the staging. While ``enable`` is clear the frame
+cannot spill, so it has no room and is dropped by the table below. With no
+class live the reserve is not tested and pool B can be filled to one maximum
+frame.
+
 Path (``adm_s2l`` only). The frame goes to the spill staging if the class's
 spill bit is set and this SOF does not hand the class over, or if the bit
 would be set by this SOF (see below). Otherwise it goes to pool B. ``adm_l2s`` always uses pool A.
@@ -186,7 +202,8 @@ on ``o_spill_valid`` in cycle ``t+2``.
 
 Hold. While the bit is set every frame of the class goes to the staging.
 Clearing ``enable`` stops new classes from spilling but does not release a
-class that is already spilling.
+class that is already spilling, and pool B keeps its reserve until the last
+live class has left spill mode and joined.
 
 Epoch. ``adm_s2l`` keeps one epoch bit per class, shown on
 ``o_spill_epoch``, and puts the class's epoch on every beat it forwards
@@ -200,7 +217,9 @@ is cleared and the epoch toggled when all of these hold:
 - ``i_spill_caught[c]`` in cycle ``t-1`` is set;
 - ``i_pool_epoch[c]`` in cycle ``t-1`` equals the epoch of ``c``, so the
   previous hand-over of the class has joined;
-- the set rule above does not fire for this SOF;
+- the set rule above does not fire for this SOF, and
+  ``i_pool_avail(t-2) - N - 1`` is at least ``reserve_cells`` also while
+  ``enable`` is clear;
 - the pool room test passes with one cell more
   (``i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS + 1``), for the join cell.
 
@@ -277,6 +296,8 @@ Invariants checked by assertions
 - A frame goes to one target only, at a fixed latency, and ``o_pool_valid``
   and ``o_spill_valid`` are never high together.
 - A lossy frame is admitted only while its threshold test is clear.
+- A frame goes to pool B while ``enable`` is set or a class is live in the
+  spill unit only when the reserve test passes.
 - A spill bit rises only at a SOF of its class and falls only by a hand-over
   or the idle clear. A frame of a class whose bit is set never goes to the
   pool, and an epoch toggles only with a hand-over.

@@ -56,7 +56,7 @@ bench's ``tests.txt``.
      - One reservation count in pool B. Ingress frames reserve a maximum frame
        at SOF and refill reads are issued only while free cells less all
        reservations cover the block
-     - Spill bench ``refill_pool_rule``; cell bench ``resv_a``, ``resv_s``; top ``deep_r5_reserve``
+     - Spill bench ``refill_pool_rule``; cell bench ``resv_a``, ``resv_s``; adm bench ``s2l_reserve_off`` (reserve kept with ``enable`` clear while a class spills); top ``deep_r5_reserve``
    * - R6
      - A write error left stale data that was read back as a good block
      - high

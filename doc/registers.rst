@@ -66,8 +66,10 @@ for 8 cycles. In that window we count:
   guarantee as free before the spill unit holds it again.
 
 Pool B's free cells then stay at or above its reservations, however the
-claims of admission and the spill unit fall together. This holds while
-``enable`` is set, because admission tests ``RESERVE_CELLS`` only then. The
+claims of admission and the spill unit fall together. Admission tests
+``RESERVE_CELLS`` for every frame it sends to pool B while ``enable`` is set,
+and also while ``enable`` is clear and a class is still spilling or waiting
+for its join, so this holds in both states. The
 unused refill guarantee that a class adds to the reservations when its ring
 starts to fill is not a claim of this kind and is not covered by the floor.
 
@@ -510,6 +512,9 @@ Deep path registers
 
 - ``enable`` lets ``s2l`` admission steer classes to HBM. With it clear no
   class enters spill mode, and a class already spilling finishes normally.
+  Until the last such class has left spill mode and joined, a frame for pool B
+  still needs ``RESERVE_CELLS`` free cells less reservations, and one that
+  finds fewer is dropped (lossless frames as overruns).
 - The HBM ring area is ``seg_count`` segments of 64 KiB from the 40-bit byte
   address ``hbm_base``. ``HBM_BASE_LO`` holds address bits 31:16 in its bits
   31:16, and its bits 15:0 read as zero, because the base is 64 KiB aligned.

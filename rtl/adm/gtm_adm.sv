@@ -119,6 +119,8 @@ module gtm_adm
   logic      [NUM_CLASSES-1:0] hand;
   logic                        hand_ok;
   logic                        set_fires;
+  logic                        spill_live;
+  logic                        pool_short;
   logic                        frame_epoch_r;
   logic                        in_epoch;
 
@@ -152,17 +154,22 @@ module gtm_adm
   // Path and drop decision at SOF
   // A hand-over needs the previous one joined (pool epoch equal to ours) and
   // room for the frame and its join cell.
+  // While a class spills or waits for its join, the spill unit still claims
+  // pool B cells, so pool frames keep the reserve even with enable clear.
   always_comb begin
-    to_spill  = 1'b0;
-    set_fires = 1'b0;
-    hand_ok   = 1'b0;
+    to_spill   = 1'b0;
+    set_fires  = 1'b0;
+    hand_ok    = 1'b0;
+    spill_live = 1'b0;
     if (DEEP) begin
+      spill_live = (spill_r | (epoch_r ^ pool_epoch_r)) != '0;
       set_fires = i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r);
-      hand_ok   = spill_r[in_class] && caught_r[in_class] && !set_fires && hand_room_r
-               && (pool_epoch_r[in_class] == epoch_r[in_class]);
+      hand_ok    = spill_r[in_class] && caught_r[in_class] && !set_fires && !pool_low_r
+                && hand_room_r && (pool_epoch_r[in_class] == epoch_r[in_class]);
       to_spill = (spill_r[in_class] && !hand_ok) || set_fires;
     end
-    room = to_spill ? spill_room_r : pool_room_r;
+    pool_short = spill_live && pool_low_r;
+    room = to_spill ? spill_room_r : (pool_room_r && !pool_short);
     if (!i_cfg.lossless[in_class] && (over[in_class] || !room)) begin
       sof_target = TGT_LOSSY;
     end else if (i_cfg.lossless[in_class] && !room) begin
@@ -513,6 +520,10 @@ module gtm_adm
   ) |-> (o_pool_valid && o_pool_beat.sof) == pool_sof_dd &&
       (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
   else $error("gtm_adm: frame start not forwarded at the fixed latency");
+  a_pool_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_sof && (target == TGT_POOL) && (i_spill_cfg.enable || spill_live) |-> !pool_low_r)
+  else $error("gtm_adm: frame sent to pool B below its reserve while the spill unit claims cells");
   a_lossy_admit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_sof && !i_cfg.lossless[in_class] && fwd |-> !over[in_class])

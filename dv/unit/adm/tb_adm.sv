@@ -56,6 +56,7 @@ module tb_adm;
       "reset":      ENV.t_reset(); \
       "random":     ENV.t_random(frames); \
       "room_edge":  ENV.t_room_edge(); \
+      "reserve_off": ENV.t_reserve_off(); \
       default: begin \
         $display("TEST FAILED: unknown test %s", test_name); \
         $finish; \

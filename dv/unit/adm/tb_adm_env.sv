@@ -117,6 +117,7 @@ module tb_adm_env
   bit     caught_drv[NUM_CLASSES];      // ring caught up, as the spill unit shows it
   int     join_lag = -1;                // pool epoch follows ours this many cycles late, -1: held
   bit     check_en = 1'b1;
+  bit     resv_check = 1'b0;            // free cells less reservations must stay at or above zero
   bit     verbose = 1'b0;
   int     errors = 0;
   longint cycle = 0;
@@ -642,6 +643,7 @@ module tb_adm_env
     begin
       int a;
       a = pool_free - ext_resv - (pool_open ? (MAX_FRAME_CELLS - pool_written) : 0);
+      if (resv_check && a < 0) fail($sformatf("pool free cells below reservations by %0d", -a));
       if (a > 8191) a = 8191;
       if (a < -8192) a = -8192;
       avail_hist[idx] = a;
@@ -680,6 +682,7 @@ module tb_adm_env
       bit  set_fires;
       bit  hand_ok;
       bit  hand_now;
+      bit  live;
       int  eff;
       int  recent;
       int  c;
@@ -698,13 +701,18 @@ module tb_adm_env
       eff = avail_drv[int'((cycle - 2) % HIST)] - recent - 1;
       pool_room = (eff >= MAX_FRAME_CELLS);
       pool_low = (eff < MAX_FRAME_CELLS) || (eff < reserve_hist[int'((cycle - 1) % HIST)]);
+      // a class spilling or not yet joined keeps the reserve for the spill unit
+      live = 1'b0;
+      for (int k = 0; k < NUM_CLASSES; k++)
+        live |= spill_m[k] || (ep_m[k] != pool_ep_hist[int'((cycle - 1) % HIST)][k]);
+      if (DEEP && live && pool_low) pool_room = 1'b0;
       tgt = 0;
       c = int'(b.cls);
       hand_now = 1'b0;
       if (b_valid && b.sof) begin
         set_fires = scfg.enable && (full_hist[int'((cycle - 1) % HIST)][c] || pool_low);
         hand_ok = spill_m[c] && caught_hist[int'((cycle - 1) % HIST)][c] && !set_fires
-                  && (eff >= MAX_FRAME_CELLS + 1)
+                  && !pool_low && (eff >= MAX_FRAME_CELLS + 1)
                   && (pool_ep_hist[int'((cycle - 1) % HIST)][c] == ep_m[c]);
         to_spill = DEEP && ((spill_m[c] && !hand_ok) || set_fires);
         room = to_spill ? room_hist[int'((cycle - 1) % HIST)] : pool_room;

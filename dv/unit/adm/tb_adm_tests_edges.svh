@@ -50,3 +50,87 @@
     ext_resv = 0;
     drain();
   endtask
+
+  // RESERVE WHILE SPILLING IS DISABLED
+  // Class 2 enters spill mode through the reserve and keeps ring data, then
+  // enable is cleared. Pool B sits at 300 free cells, between a maximum frame
+  // and RESERVE_CELLS (314). In the cycle after a jumbo SOF the spill unit is
+  // taken to claim the 169 cells that the RESERVE_CELLS floor allows it in the
+  // window (a drain-through frame behind seven one-cell frames, two reads and
+  // two cells of guarantee).
+  task automatic t_reserve_off();
+    int spill_claim;
+    spill_claim = 151 + 16 + 2;
+    base_cfg(50000000);
+    cfg.lossless = 8'hEF;
+    scfg.enable = 1'b1;
+    scfg.reserve_cells = 13'd314;
+    settle_cfg();
+    for (int c = 0; c < NUM_CLASSES; c++) deq_en[c] = 1'b0;
+    resv_check = 1'b1;
+
+    // class 2 spills with its return held
+    ret_hold[2] = 1'b1;
+    ext_resv = pool_free - 300;
+    wait_cycles(16);
+    send(2, 300, 1'b0, 0);
+    wait_idle();
+    if (!spill_mode[2] || n_spilled[2] != 1) fail("reserve off: class 2 did not spill");
+    scfg.enable = 1'b0;
+    wait_cycles(4);
+
+    // pool frames of other classes find no room while class 2 spills
+    send(3, 9212, 1'b0, 0);
+    tick();
+    ext_resv += spill_claim;
+    wait_idle();
+    wait_cycles(40);
+    ext_resv -= spill_claim;
+    send(1, 60, 1'b0, 12);
+    send(4, 60, 1'b0, 12);
+    wait_idle();
+    wait_cycles(20);
+    if (n_overrun[3] != 1 || n_overrun[1] != 1 || n_lossy[4] != 1 || n_accept[3] != 0)
+      fail($sformatf("reserve off: overruns %0d %0d and lossy drop %0d, expected 1 1 1",
+                     n_overrun[3], n_overrun[1], n_lossy[4]));
+
+    // no hand-over below the reserve, then one above it
+    caught_drv[2] = 1'b1;
+    wait_cycles(4);
+    send(2, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[2] != 0 || n_spilled[2] != 2 || !spill_mode[2])
+      fail($sformatf("reserve off: %0d hand-overs below the reserve", n_hand[2]));
+    ext_resv = pool_free - 320;
+    wait_cycles(16);
+    send(2, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[2] != 1 || spill_mode[2])
+      fail($sformatf("reserve off: %0d hand-overs above the reserve", n_hand[2]));
+
+    // the hand-over has not joined, so the reserve still holds
+    ext_resv = pool_free - 200;
+    wait_cycles(16);
+    send(3, 60, 1'b0, 0);
+    wait_idle();
+    wait_cycles(20);
+    if (n_overrun[3] != 2 || n_accept[3] != 0)
+      fail($sformatf("reserve off: class 3 accepted %0d before the join", n_accept[3]));
+
+    // joined, nothing live: pool B fills to one maximum frame again
+    join_lag = 2;
+    wait_cycles(16);
+    send(3, 60, 1'b0, 0);
+    wait_idle();
+    wait_cycles(20);
+    if (n_accept[3] != 1 || n_overrun[3] != 2)
+      fail($sformatf("reserve off: class 3 accepted %0d after the join, expected 1", n_accept[3]));
+    $display("reserve off: overruns of classes 1 and 3 %0d and %0d, lossy drops %0d, hand-overs %0d",
+             n_overrun[1], n_overrun[3], n_lossy[4], n_hand[2]);
+
+    caught_drv[2] = 1'b0;
+    join_lag = -1;
+    ext_resv = 0;
+    resv_check = 1'b0;
+    drain();
+  endtask
