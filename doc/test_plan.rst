@@ -328,6 +328,10 @@ Tests in make test-top
        floor) with refill reads outstanding, ``o_avail_cells`` must never be
        negative and no frame is dropped
      - R5, admission and refill acting on the same stale room
+   * - ``deep_r5_reserve_seed101``
+     - ``deep_r5_reserve`` on seed 101, which gives a different interleaving
+       of the class 5 starts, the releases and the refill reads
+     - R5; a known failure (a frame delivered flagged and frames lost)
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
        every class, then 10,000 frames of 65 bytes on all eight priorities.

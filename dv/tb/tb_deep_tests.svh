@@ -675,8 +675,9 @@
 
   initial begin
     wait (test_started);
-    if (test_name inside {"deep_r5_reserve", "deep_r5_full", "deep_r5_race"}) begin
-      test_deep_r5_reserve(test_name == "deep_r5_full", test_name == "deep_r5_race");
+    if (test_name inside {"deep_r5_reserve", "deep_r5_full", "deep_r5_race", "deep_r5_reserve_seed101",
+                          "deep_r5_race_seed201"}) begin
+      test_deep_r5_reserve(test_name == "deep_r5_full", test_name inside {"deep_r5_race", "deep_r5_race_seed201"});
       report();
     end
   end
