@@ -332,6 +332,11 @@ Tests in make test-top
      - ``deep_r5_reserve`` on seed 101, which gives a different interleaving
        of the class 5 starts, the releases and the refill reads
      - R5; a known failure (a frame delivered flagged and frames lost)
+   * - ``deep_r5_race_seed201``
+     - ``deep_r5_race`` on seed 201 with 150 class 5 jumbo frames
+       (``+R5_JUMBOS=150``)
+     - R5; a known failure (class 0 frames out of order, a frame delivered
+       flagged and frames lost)
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
        every class, then 10,000 frames of 65 bytes on all eight priorities.
