@@ -328,6 +328,14 @@ Tests in make test-top
        floor) with refill reads outstanding, ``o_avail_cells`` must never be
        negative and no frame is dropped
      - R5, admission and refill acting on the same stale room
+   * - ``deep_reads_max``
+     - HBM latency of 1.3 us on reads and writes, ``SPILL_CELLS`` 1,100 and
+       ``REFILL_CELLS`` 1,000 on class 0. A local pause of class 0 while 200
+       frames of 1,500 to 9,212 bytes arrive at 40% load, XON after 40,000
+       cycles, so local TX drains the ring at line rate and the class needs
+       every tag to keep up. The HBM slave must see 64 reads outstanding, and
+       no frame is dropped
+     - Largest number of refill reads in flight (``cp_reads_max``)
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of
        every class, then 10,000 frames of 65 bytes on all eight priorities.
@@ -560,8 +568,9 @@ Not covered yet
   burst, because the HBM slave sees every strobe set.
 - The hand-over's corner cases (an errored side frame open at the join, a
   side frame still in the append FIFO, joins of two classes in one cycle, a
-  bad block at the epoch boundary, the cases of the ordering models' findings
-  5 to 7) have no directed top-level test yet.
+  bad block at the epoch boundary, the case of the ordering models' finding
+  7) have no directed top-level test yet. Findings 5 and 6 are counted in
+  ``handover_after_entry`` and ``handover_join_before_append``.
 - In ``deep_slverr_intact`` the flagged frames are counted and bounded, but
   which frames were flagged is not predicted from the errored burst.
 - Apart from the ``deep_`` tests, the tests above run with
@@ -664,20 +673,41 @@ continues, and in the next ``WINDOW`` cycles (50,000 in ``make test-top``,
 200,000 in the long list) no byte may reach HBM and the spill clock enable may
 be high in under 1% of cycles. The model checks order and exactly-once on
 every frame. The time from the end of the pause to the exit is printed.
-``handover_churn`` sends random sizes at 80% load on classes 1 to 3 with
-random local pauses of 1,000 to 20,000 quanta on them, spill and refill
-targets of 300 and 200 cells, and needs at least 16 exits with every entry
-matched by an exit at the end.
+``handover_churn`` sends random sizes at 70% load on classes 0 to 3, with
+random local pauses of 500 to 5,000 quanta on them every 2,000 to 8,000
+cycles and spill and refill targets of 300 and 200 cells. Pauses this short
+let a class's ring fall back within the near distance between them, so the
+class leaves spill mode by a hand-over while its traffic continues. The test
+needs at least 16 exits, every entry matched by an exit and every hand-over
+by a join at the end. Entries, exits, hand-overs and joins are printed per
+class.
 
 ``handover_after_entry`` and ``handover_join_before_append`` are the top-level
-forms of ordering findings 5 and 6. Class 2 alone runs at 90% load with
-frames of 60 to 64 bytes (60 to 130 after one short pause for the second),
-spill and refill targets of 200 and 160 cells, and local TX moving between
-line rate and half to three quarters of it every 500 to 4,000 cycles, so that entries,
-hand-overs and re-entries follow each other at frame boundaries. The exact
-cycle of each finding's case cannot be seen at the ports, so the tests count
-exits (at least 10) and, for the first, spill episodes of at most 8 cycles,
-and rely on the model and the bound assertions for order and ownership.
+forms of ordering findings 5 and 6. Class 2 alone carries frames of 60 to 64
+bytes (60 to 130 for the second) with the spill and refill targets at their
+reset values. The tests run in rounds. Local TX first drops ``tready`` in
+``FILL_STALL`` percent of cycles (85 unless the list says otherwise) under a
+90% load until the class spills, and stays slow for a random time of up to
+``HOLD_MAX`` cycles. It then runs at line rate under ``DRAIN_LOAD`` percent
+until the class has left spill mode, every hand-over has joined and the
+class holds at most 64 cells of pool B. Every round therefore starts from an
+empty ring and crosses the spill threshold one cell at a time, with
+hand-overs, joins and re-entries under traffic.
+
+The bench counts each finding's case at the unit boundaries inside the top
+level:
+
+- finding 5: a SOF beat on the spill unit's staging input whose epoch
+  differs from admission's epoch of its class in that cycle, that is, an
+  older frame still on its way to staging after its class was handed over;
+- finding 6: a join (pool B's epoch of the class toggles) while a writer-1
+  frame of the class has had its EOF beat but not its append, followed by a
+  writer-0 SOF of the class before that append.
+
+``handover_after_entry`` needs at least 10 exits, a spill episode of at most
+8 cycles and one case of finding 5. ``handover_join_before_append`` needs at
+least 10 exits and one case of finding 6. Both need every hand-over joined at
+the end and print the counts.
 
 Headroom at distance
 --------------------
@@ -717,9 +747,11 @@ Headroom at distance
 Every test prints the longest continuous XOFF that each partner received.
 The R11 refresh cases at 10 ms are the ``r11_refresh_*`` runs of the long
 list.
-- No top-level test reaches 64 outstanding HBM reads (``cp_reads_max``) or
-  drops a frame for want of a segment (``cp_seg_drop``). The spill bench
-  drops frames in ``seg_exhaust``.
+- No top-level test drops a frame for want of a segment (``cp_seg_drop``).
+  The spill bench drops frames in ``seg_exhaust``.
+- ``deep_reads_max`` runs its HBM slave at 1.3 us, the latency that the
+  requirements give for 64 reads, beyond the 100 to 500 ns of the other
+  tests. At 500 ns a class at line rate needs about 25 reads in flight.
 
 Counter wrap and latched reads
 ------------------------------

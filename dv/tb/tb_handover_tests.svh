@@ -107,40 +107,113 @@
     check_idle();
   endtask
 
-  // Many entries and exits: random local pauses of classes 1 to 3, random
-  // sizes at 80% load, 500 ns reads and 20% backpressure, order and
-  // exactly-once on every frame through the model
+  // HAND-OVER EVENTS AT THE UNIT BOUNDARIES
+  // A hand-over toggles admission's epoch of the class and its join toggles
+  // pool B's. Sampled at the falling edge, so every net holds its value for
+  // the cycle.
+  longint                 handovers[NUM_CLASSES];
+  longint                 joins[NUM_CLASSES];
+  int                     wr1_unappended[NUM_CLASSES];  // writer-1 frames past EOF, not yet appended
+  logic [NUM_CLASSES-1:0] append_wait = '0;
+  logic [NUM_CLASSES-1:0] adm_epoch_q = '0;
+  logic [NUM_CLASSES-1:0] pb_epoch_q = '0;
+  longint                 older_sof_late = 0;      // older-epoch SOF at staging after the hand-over
+  longint                 join_before_append = 0;  // join ahead of the append of an ended writer-1 frame
+  longint                 wr0_before_append = 0;   // writer-0 SOF of the class inside that gap
+
+  initial foreach (handovers[c]) begin
+    handovers[c] = 0;
+    joins[c] = 0;
+    wr1_unappended[c] = 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      append_wait = '0;
+      foreach (wr1_unappended[c]) wr1_unappended[c] = 0;
+    end else begin
+      if (dut.pb_wr1_append.valid) begin
+        int c = int'(dut.pb_wr1_append.cls);
+        if (wr1_unappended[c] > 0) wr1_unappended[c]--;
+        if (wr1_unappended[c] == 0) append_wait[c] = 1'b0;
+      end
+
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (dut.spill_epoch[c] != adm_epoch_q[c]) handovers[c]++;
+        if (dut.pb_epoch[c] != pb_epoch_q[c]) begin
+          joins[c]++;
+          if (wr1_unappended[c] > 0) begin
+            join_before_append++;
+            append_wait[c] = 1'b1;
+          end
+        end
+      end
+
+      if (dut.spill_in_valid && dut.spill_in_beat.sof
+          && dut.spill_in_beat.epoch != dut.spill_epoch[dut.spill_in_beat.cls])
+        older_sof_late++;
+      if (dut.pb_wr0_valid && dut.pb_wr0_beat.sof && append_wait[dut.pb_wr0_beat.cls]) begin
+        wr0_before_append++;
+        append_wait[dut.pb_wr0_beat.cls] = 1'b0;
+      end
+      if (dut.pb_wr1_valid && dut.pb_wr1_ready && dut.pb_wr1_beat.eof) wr1_unappended[dut.pb_wr1_beat.cls]++;
+    end
+    adm_epoch_q = dut.spill_epoch;
+    pb_epoch_q = dut.pb_epoch;
+  end
+
+  function automatic void print_handovers(string label, logic [7:0] mask);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!mask[c]) continue;
+      $display("%s: class %0d: %0d entries, %0d exits, %0d hand-overs, %0d joins", label, c, spill_entries[c],
+               spill_exits[c], handovers[c], joins[c]);
+    end
+  endfunction
+
+  // Many entries and exits: random local pauses on classes 0 to 3 while each
+  // carries a quarter of a 70% load of random sizes, with 500 ns reads and 20%
+  // backpressure, order and exactly-once on every frame through the model.
+  // Pauses of at most 5,000 quanta leave every class time to catch up
+  // between them, so most exits are hand-overs under traffic.
   task automatic test_handover_churn();
-    int     frames = 6000;
+    int     frames = 3000;
+    int     load = 70;
     longint entries = 0;
     longint exits = 0;
+    longint handed = 0;
+    longint joined = 0;
     void'($value$plusargs("FRAMES=%d", frames));
+    void'($value$plusargs("LOAD=%d", load));
     deep_setup();
     for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 300, 200);
     apb_sync();
-    // Three classes share the load, so each sees steady traffic and leaves
-    // spill mode by hand-over rather than after a gap
-    u_span.load_percent = 80;
-    send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'h0E);
+    u_span.load_percent = load;
+    send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'h0F);
     send_frames(PORT_LOCAL, frames / 4, 60, 1500, 8'hFF);
-    pause_times = '{1000, 2000, 5000, 20000, 20000};
+    pause_times = '{500, 1000, 2000, 2000, 5000};
     random_pauses_on = 1'b1;
     fork
-      random_pauses(PORT_LOCAL, 2000, 12000, 8'h0E);
+      random_pauses(PORT_LOCAL, 2000, 8000, 8'h0F);
     join_none
     while (u_span.pending() > 0 && now < watchdog_cycles - 400_000) wait_cycles(500);
     random_pauses_on = 1'b0;
     wait_cycles(10);
     u_local.send_pfc(8'hFF, all_times(0));
     drain(400_000);
+
     for (int c = 0; c < NUM_CLASSES; c++) begin
       entries += spill_entries[c];
       exits += spill_exits[c];
+      handed += handovers[c];
+      joined += joins[c];
     end
     print_hbm("handover churn");
-    $display("handover churn: %0d spill entries and %0d exits over %0d classes", entries, exits, NUM_CLASSES);
+    print_handovers("handover churn", 8'h0F);
+    $display("handover churn: %0d spill entries, %0d exits, %0d hand-overs and %0d joins over %0d classes", entries,
+             exits, handed, joined, NUM_CLASSES);
     if (exits < 16) tb_error($sformatf("only %0d exits from spill mode", exits));
     if (entries != exits) tb_error($sformatf("%0d entries against %0d exits at the end", entries, exits));
+    if (handed != joined) tb_error($sformatf("%0d hand-overs against %0d joins at the end", handed, joined));
     check_class_counters(1'b1);
     check_counters();
     check_idle();
@@ -151,7 +224,6 @@
   localparam int SHORT_EPISODE_CYCLES = 8;
   longint spill_entry_cycle[NUM_CLASSES];
   longint short_episodes = 0;
-  longint busy_exits = 0;  // exits with the next SOF of the class close behind
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -163,61 +235,80 @@
     end
   end
 
-  // Ingress runs at 90% and local TX moves between line rate and half to
-  // three quarters of it, so pool B use of the class rises and falls around
-  // its spill threshold. A beat is twice the bytes a cycle of line rate, so
-  // tready must be low in 62 to 75% of cycles to cost that much.
-  bit hover_on = 1'b0;
-
-  task automatic hover_egress();
-    while (hover_on) begin
-      u_local.u_sink.stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(62, 75);
-      wait_cycles($urandom_range(500, 4000));
-    end
-    u_local.u_sink.stall_percent = 0;
-  endtask
-
-  // Ordering finding 5 (join request and a frame on the staging input) and
-  // finding 6 (join before the append of the last older frame). Class 2 alone
-  // at line rate, spill and refill targets of 200 and 160 cells, small frames.
-  // Entries, hand-overs and re-entries follow each other at frame boundaries.
-  // The cycle of each case is not observable at the ports, so the tests count
-  // the spill episodes and leave the check to the model and the assertions.
+  // Ordering finding 5 (an older frame on the staging input as the class is
+  // handed over) and finding 6 (a join ahead of the append of the last older
+  // frame, with a writer-0 frame of the class in between). Class 2 alone, one
+  // frame size range, spill and refill targets at their reset values.
+  //
+  // Each round slows local TX (the sink drops tready in FILL_STALL percent of
+  // cycles) under a 90% load until the class spills, keeps it slow for a
+  // random time, then runs local TX at line rate under DRAIN_LOAD percent
+  // until the class has left spill mode and every hand-over has joined. Its
+  // pool B use then falls well below the spill threshold, so the next round
+  // starts from an empty ring and crosses the threshold one cell at a time.
   task automatic test_handover_directed(bit after_entry);
+    string  label = after_entry ? "handover after entry" : "handover join before append";
+    int     cls = 2;
     int     frames = 12_000;
+    int     fill_stall = 85;
+    int     drain_load = 50;
+    int     hold_max = after_entry ? 1000 : 3000;
+    int     rounds = 0;
     longint entries0;
     longint exits0;
     longint short0;
+    longint handed0;
+    longint joined0;
+    longint start;
     void'($value$plusargs("FRAMES=%d", frames));
+    void'($value$plusargs("FILL_STALL=%d", fill_stall));
+    void'($value$plusargs("DRAIN_LOAD=%d", drain_load));
+    void'($value$plusargs("HOLD_MAX=%d", hold_max));
     deep_setup();
-    set_spill_cells(2, 200, 160);
     apb_sync();
-    entries0 = spill_entries[2];
-    exits0 = spill_exits[2];
+    entries0 = spill_entries[cls];
+    exits0 = spill_exits[cls];
     short0 = short_episodes;
-    if (!after_entry) begin
-      // One pause first, so the class starts with a ring to drain
-      u_local.send_pfc(8'h04, one_time(2, 2000));
-    end
-    u_span.load_percent = 90;
+    handed0 = handovers[cls];
+    joined0 = joins[cls];
     for (int i = 0; i < frames; i++)
-      u_span.queue_frame(new_frame(DIR_S2L, after_entry ? $urandom_range(60, 64) : $urandom_range(60, 130), 2));
-    // The pause reaction bound needs local TX at line rate, so the stalls
-    // start after the pause has run out
-    if (!after_entry) wait_cycles(6000);
-    hover_on = 1'b1;
-    fork
-      hover_egress();
-    join_none
-    while (u_span.pending() > 0 && now < watchdog_cycles - 200_000) wait_cycles(500);
-    hover_on = 1'b0;
+      u_span.queue_frame(new_frame(DIR_S2L, after_entry ? $urandom_range(60, 64) : $urandom_range(60, 130), cls));
+
+    while (u_span.pending() > 0 && now < watchdog_cycles - 200_000) begin
+      // Fill
+      u_span.load_percent = 90;
+      u_local.u_sink.stall_percent = fill_stall;
+      start = now;
+      while (!dut.spill_mode[cls] && u_span.pending() > 0 && now - start < 100_000) @(posedge clk);
+      wait_cycles($urandom_range(hold_max));
+
+      // Drain
+      u_local.u_sink.stall_percent = 0;
+      u_span.load_percent = drain_load;
+      start = now;
+      while ((dut.spill_mode[cls] || dut.pb_epoch[cls] != dut.spill_epoch[cls]
+              || int'(dut.pb_class_cells[cls]) > 64) && u_span.pending() > 0 && now - start < 100_000)
+        @(posedge clk);
+      rounds++;
+    end
+    u_local.u_sink.stall_percent = 0;
     drain(300_000);
-    print_hbm(after_entry ? "handover after entry" : "handover join before append");
-    $display("%s: %0d entries, %0d exits, %0d episodes of %0d cycles or less",
-             after_entry ? "handover after entry" : "handover join before append", spill_entries[2] - entries0,
-             spill_exits[2] - exits0, short_episodes - short0, SHORT_EPISODE_CYCLES);
-    if (spill_exits[2] - exits0 < 10) tb_error($sformatf("only %0d exits of class 2", spill_exits[2] - exits0));
-    if (after_entry && short_episodes == short0) tb_error("no hand-over at the SOF after an entry");
+
+    print_hbm(label);
+    $display("%s: %0d rounds, %0d entries, %0d exits, %0d hand-overs, %0d joins, %0d episodes of %0d cycles or less",
+             label, rounds, spill_entries[cls] - entries0, spill_exits[cls] - exits0, handovers[cls] - handed0,
+             joins[cls] - joined0, short_episodes - short0, SHORT_EPISODE_CYCLES);
+    $display("%s: %0d older SOFs at staging after their hand-over, %0d joins ahead of an append, %0d of them with a writer-0 SOF of the class before that append",
+             label, older_sof_late, join_before_append, wr0_before_append);
+    if (spill_exits[cls] - exits0 < 10) tb_error($sformatf("only %0d exits of class %0d", spill_exits[cls] - exits0, cls));
+    if (handovers[cls] - handed0 != joins[cls] - joined0)
+      tb_error($sformatf("%0d hand-overs against %0d joins at the end", handovers[cls] - handed0, joins[cls] - joined0));
+    if (after_entry) begin
+      if (short_episodes == short0) tb_error("no hand-over at the SOF after an entry");
+      if (older_sof_late == 0) tb_error("no older frame reached staging after its class was handed over");
+    end else if (wr0_before_append == 0) begin
+      tb_error("no writer-0 frame started between a join and the append of the last older frame");
+    end
     check_class_counters(1'b1);
     check_counters();
     check_idle();
