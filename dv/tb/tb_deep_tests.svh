@@ -678,13 +678,14 @@
   task automatic test_deep_reads_max();
     int unsigned seqs[$];
     int          frames = 200;
-    longint      released;
+    int          load = 40;
     void'($value$plusargs("FRAMES=%d", frames));
+    void'($value$plusargs("LOAD=%d", load));
     deep_setup();
     u_hbm.set_latency(HBM_LATENCY_1300NS, HBM_LATENCY_1300NS);
     set_spill_cells(0, 1100, 1000);
     apb_sync();
-    u_span.load_percent = 40;
+    u_span.load_percent = load;
     u_local.send_pfc(8'h01, one_time(0, 65535));
     wait_cycles(300);
     send_class(frames, 1500, MAX_FRAME_BYTES, 0, seqs);
@@ -692,7 +693,6 @@
     if (!dut.spill_mode[0]) tb_error("class 0 did not enter spill mode during the pause");
 
     u_local.send_pfc(8'h01, one_time(0, 0));
-    released = now;
     u_local.u_sink.clear_counts();
     while (u_span.pending() > 0 && now < watchdog_cycles - 200_000) wait_cycles(100);
     print_throughput("deep reads max");

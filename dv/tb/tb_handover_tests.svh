@@ -178,12 +178,14 @@
   task automatic test_handover_churn();
     int     frames = 3000;
     int     load = 70;
+    int     gap_max = 8000;
     longint entries = 0;
     longint exits = 0;
     longint handed = 0;
     longint joined = 0;
     void'($value$plusargs("FRAMES=%d", frames));
     void'($value$plusargs("LOAD=%d", load));
+    void'($value$plusargs("GAP_MAX=%d", gap_max));
     deep_setup();
     for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 300, 200);
     apb_sync();
@@ -193,7 +195,7 @@
     pause_times = '{500, 1000, 2000, 2000, 5000};
     random_pauses_on = 1'b1;
     fork
-      random_pauses(PORT_LOCAL, 2000, 8000, 8'h0F);
+      random_pauses(PORT_LOCAL, 2000, gap_max, 8'h0F);
     join_none
     while (u_span.pending() > 0 && now < watchdog_cycles - 400_000) wait_cycles(500);
     random_pauses_on = 1'b0;
@@ -251,6 +253,7 @@
     int     cls = 2;
     int     frames = 12_000;
     int     fill_stall = 85;
+    int     fill_load = 90;
     int     drain_load = 50;
     int     hold_max = after_entry ? 1000 : 3000;
     int     rounds = 0;
@@ -262,6 +265,7 @@
     longint start;
     void'($value$plusargs("FRAMES=%d", frames));
     void'($value$plusargs("FILL_STALL=%d", fill_stall));
+    void'($value$plusargs("FILL_LOAD=%d", fill_load));
     void'($value$plusargs("DRAIN_LOAD=%d", drain_load));
     void'($value$plusargs("HOLD_MAX=%d", hold_max));
     deep_setup();
@@ -276,7 +280,7 @@
 
     while (u_span.pending() > 0 && now < watchdog_cycles - 200_000) begin
       // Fill
-      u_span.load_percent = 90;
+      u_span.load_percent = fill_load;
       u_local.u_sink.stall_percent = fill_stall;
       start = now;
       while (!dut.spill_mode[cls] && u_span.pending() > 0 && now - start < 100_000) @(posedge clk);
