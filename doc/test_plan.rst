@@ -329,12 +329,13 @@ Tests in make test-top
        negative and no frame is dropped
      - R5, admission and refill acting on the same stale room
    * - ``deep_reads_max``
-     - HBM latency of 1.3 us on reads and writes, ``SPILL_CELLS`` 1,100 and
-       ``REFILL_CELLS`` 1,000 on class 0. A local pause of class 0 while 200
-       frames of 1,500 to 9,212 bytes arrive at 40% load, XON after 40,000
-       cycles, so local TX drains the ring at line rate and the class needs
-       every tag to keep up. The HBM slave must see 64 reads outstanding, and
-       no frame is dropped
+     - HBM latency of 1.3 us on reads and writes. Class 0 is paused locally
+       with ``SPILL_CELLS`` 400 and ``REFILL_CELLS`` 300 while 200 frames of
+       1,500 to 9,212 bytes arrive at 40% load. After 40,000 cycles the
+       targets are raised to 1,100 and 1,000, which leaves room for more reads
+       than there are tags, then the XON lets local TX drain the ring at line
+       rate. The HBM slave must see 64 reads outstanding, and no frame is
+       dropped
      - Largest number of refill reads in flight (``cp_reads_max``)
    * - ``deep_line_rate_small``
      - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a pause of

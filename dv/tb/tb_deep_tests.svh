@@ -668,11 +668,11 @@
     endcase
   end
 
-  // At 1.3 us reads a class that refills at line rate needs every tag, so the
-  // class holds 64 reads outstanding (cover point cp_reads_max). Class 0
-  // spills under a local pause at 40% load, and after the XON local TX drains
-  // its ring at line rate. The load stays under what 32 writes awaiting a
-  // response carry at that latency.
+  // Class 0 fills its ring under a local pause with a low refill target, which
+  // is then raised by 700 cells at once. The reads that the new room allows
+  // are issued one every four cycles, and at 1.3 us none has returned when
+  // the 64th tag goes out (cover point cp_reads_max). The load stays under
+  // what 32 writes awaiting a response carry at that latency.
   localparam int HBM_LATENCY_1300NS = 520;
 
   task automatic test_deep_reads_max();
@@ -683,7 +683,7 @@
     void'($value$plusargs("LOAD=%d", load));
     deep_setup();
     u_hbm.set_latency(HBM_LATENCY_1300NS, HBM_LATENCY_1300NS);
-    set_spill_cells(0, 1100, 1000);
+    set_spill_cells(0, 400, 300);
     apb_sync();
     u_span.load_percent = load;
     u_local.send_pfc(8'h01, one_time(0, 65535));
@@ -692,13 +692,18 @@
     wait_cycles(40_000);
     if (!dut.spill_mode[0]) tb_error("class 0 did not enter spill mode during the pause");
 
+    // Spill threshold first, so it stays above the refill target
+    set_spill_cells(0, 1100, 1000);
+    apb_sync();
+    wait_cycles(4000);
+    $display("deep reads max: %0d reads outstanding at most while paused", u_hbm.max_outstanding_reads);
+
     u_local.send_pfc(8'h01, one_time(0, 0));
     u_local.u_sink.clear_counts();
     while (u_span.pending() > 0 && now < watchdog_cycles - 200_000) wait_cycles(100);
     print_throughput("deep reads max");
     drain(400_000);
     print_hbm("deep reads max");
-    $display("deep reads max: %0d reads outstanding at most, %0d tags", u_hbm.max_outstanding_reads, HBM_TAGS);
     if (u_hbm.max_outstanding_reads != HBM_TAGS)
       tb_error($sformatf("at most %0d reads outstanding, expected %0d", u_hbm.max_outstanding_reads, HBM_TAGS));
     check_class_counters(1'b1);
