@@ -35,6 +35,7 @@ module gtm_link_partner
   logic [47:0] src_mac = 48'h02_00_00_00_00_AA;
   int          load_percent = 100;   // offered load of data frames
   int          untagged_prio = 0;    // priority that holds untagged frames while paused
+  int          pair_percent = 0;     // picks that take a second frame in the same cycle
 
   // RESULTS
   gtm_frame    rx_q[$];              // frames seen at the block transmit port
@@ -235,35 +236,40 @@ module gtm_link_partner
         end
       end
 
-      // Far end picks its next frame when its own link is free
+      // Far end picks its next frame when its own link is free. A pair is
+      // handed to the source in one cycle, so two short frames can start in
+      // consecutive cycles once the source has saved its credit.
       if (real'(now) >= far_free) begin
-        gtm_frame f;
-        f = null;
-        if (ctl_q.size() > 0) begin
-          f = ctl_q.pop_front();
-        end else begin
-          int ready[$];
-          int pick;
-          ready.delete();
-          for (int p = 0; p <= NUM_PRIOS; p++)
-            if (gen_q[p].size() > 0 && !paused((p == UNTAGGED) ? untagged_prio : p)) ready.push_back(p);
-          if (ready.size() > 0) begin
-            pick = ready[0];
-            if (random_order) pick = ready[$urandom_range(ready.size() - 1)];
-            else foreach (ready[i]) if (ready[i] >= turn) begin
-              pick = ready[i];
-              break;
+        int picks = (pair_percent > 0 && $urandom_range(99) < pair_percent) ? 2 : 1;
+        for (int n = 0; n < picks; n++) begin
+          gtm_frame f;
+          f = null;
+          if (ctl_q.size() > 0) begin
+            f = ctl_q.pop_front();
+          end else begin
+            int ready[$];
+            int pick;
+            ready.delete();
+            for (int p = 0; p <= NUM_PRIOS; p++)
+              if (gen_q[p].size() > 0 && !paused((p == UNTAGGED) ? untagged_prio : p)) ready.push_back(p);
+            if (ready.size() > 0) begin
+              pick = ready[0];
+              if (random_order) pick = ready[$urandom_range(ready.size() - 1)];
+              else foreach (ready[i]) if (ready[i] >= turn) begin
+                pick = ready[i];
+                break;
+              end
+              turn = (pick + 1) % (NUM_PRIOS + 1);
+              f = gen_q[pick].pop_front();
             end
-            turn = (pick + 1) % (NUM_PRIOS + 1);
-            f = gen_q[pick].pop_front();
           end
-        end
-        if (f != null) begin
-          f.not_before = now + delay_cycles;
-          u_src.q.push_back(f);
-          // keep the fraction of a cycle, so back-to-back frames average the line rate
-          if (far_free < real'(now) - 1.0) far_free = real'(now);
-          far_free += wire_cycles(f.len(), rate) * 100.0 / real'(load_percent);
+          if (f != null) begin
+            f.not_before = now + delay_cycles;
+            u_src.q.push_back(f);
+            // keep the fraction of a cycle, so back-to-back frames average the line rate
+            if (far_free < real'(now) - 1.0) far_free = real'(now);
+            far_free += wire_cycles(f.len(), rate) * 100.0 / real'(load_percent);
+          end
         end
       end
     end

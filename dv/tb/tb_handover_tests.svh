@@ -242,21 +242,30 @@
   // frame, with a writer-0 frame of the class in between). Class 2 alone, one
   // frame size range, spill and refill targets at their reset values.
   //
-  // Each round slows local TX (the sink drops tready in FILL_STALL percent of
-  // cycles) under a 90% load until the class spills, keeps it slow for a
-  // random time, then runs local TX at line rate under DRAIN_LOAD percent
-  // until the class has left spill mode and every hand-over has joined. Its
-  // pool B use then falls well below the spill threshold, so the next round
-  // starts from an empty ring and crosses the threshold one cell at a time.
+  // Each round slows local TX hard (the sink drops tready in FILL_STALL
+  // percent of cycles) under FILL_LOAD until the class is 40 cells below its
+  // spill threshold, then eases it to HOVER_STALL, close to the arrival rate,
+  // until the class spills and for a random time after. Local TX then runs at
+  // line rate under DRAIN_LOAD until the class has left spill mode, every
+  // hand-over has joined and it holds at most 64 cells of pool B. The next
+  // round starts from an empty ring and crosses the threshold slowly.
+  //
+  // Finding 5 needs the hand-over SOF in the cycle after the entry SOF, so the
+  // far end hands PAIR_PERCENT of its frames to its MAC in pairs. Two short
+  // frames then start in consecutive cycles, within the limit of two beats in
+  // any three cycles.
   task automatic test_handover_directed(bit after_entry);
     string  label = after_entry ? "handover after entry" : "handover join before append";
     int     cls = 2;
     int     frames = 12_000;
-    int     fill_stall = 85;
     int     fill_load = 90;
+    int     fill_stall = 85;
+    int     hover_stall = 70;
     int     drain_load = 50;
     int     hold_max = after_entry ? 1000 : 3000;
+    int     pair_percent = after_entry ? 50 : 0;
     int     rounds = 0;
+    int     near_cells;
     longint entries0;
     longint exits0;
     longint short0;
@@ -264,17 +273,21 @@
     longint joined0;
     longint start;
     void'($value$plusargs("FRAMES=%d", frames));
-    void'($value$plusargs("FILL_STALL=%d", fill_stall));
     void'($value$plusargs("FILL_LOAD=%d", fill_load));
+    void'($value$plusargs("FILL_STALL=%d", fill_stall));
+    void'($value$plusargs("HOVER_STALL=%d", hover_stall));
     void'($value$plusargs("DRAIN_LOAD=%d", drain_load));
     void'($value$plusargs("HOLD_MAX=%d", hold_max));
+    void'($value$plusargs("PAIR_PERCENT=%d", pair_percent));
     deep_setup();
     apb_sync();
+    near_cells = int'(model.cfg.spill.spill_cells[cls]) - 40;
     entries0 = spill_entries[cls];
     exits0 = spill_exits[cls];
     short0 = short_episodes;
     handed0 = handovers[cls];
     joined0 = joins[cls];
+    u_span.pair_percent = pair_percent;
     for (int i = 0; i < frames; i++)
       u_span.queue_frame(new_frame(DIR_S2L, after_entry ? $urandom_range(60, 64) : $urandom_range(60, 130), cls));
 
@@ -283,6 +296,10 @@
       u_span.load_percent = fill_load;
       u_local.u_sink.stall_percent = fill_stall;
       start = now;
+      while (int'(dut.pb_class_cells[cls]) < near_cells && !dut.spill_mode[cls] && u_span.pending() > 0
+             && now - start < 100_000)
+        @(posedge clk);
+      u_local.u_sink.stall_percent = hover_stall;
       while (!dut.spill_mode[cls] && u_span.pending() > 0 && now - start < 100_000) @(posedge clk);
       wait_cycles($urandom_range(hold_max));
 
@@ -296,6 +313,7 @@
       rounds++;
     end
     u_local.u_sink.stall_percent = 0;
+    u_span.pair_percent = 0;
     drain(300_000);
 
     print_hbm(label);
