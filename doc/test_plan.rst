@@ -686,14 +686,26 @@ class.
 ``handover_after_entry`` and ``handover_join_before_append`` are the top-level
 forms of ordering findings 5 and 6. Class 2 alone carries frames of 60 to 64
 bytes (60 to 130 for the second) with the spill and refill targets at their
-reset values. The tests run in rounds. Local TX first drops ``tready`` in
-``FILL_STALL`` percent of cycles (85 unless the list says otherwise) under a
-90% load until the class spills, and stays slow for a random time of up to
-``HOLD_MAX`` cycles. It then runs at line rate under ``DRAIN_LOAD`` percent
-until the class has left spill mode, every hand-over has joined and the
-class holds at most 64 cells of pool B. Every round therefore starts from an
-empty ring and crosses the spill threshold one cell at a time, with
-hand-overs, joins and re-entries under traffic.
+reset values, so the class may keep enough reads in flight for the hand-over
+bound. The tests run in rounds:
+
+- fill: local TX drops ``tready`` in ``FILL_STALL`` percent of cycles (85)
+  under a load of ``FILL_LOAD`` (90%) until the class is 40 cells below its
+  spill threshold;
+- hover: ``HOVER_STALL`` (70%) brings local TX close to the arrival rate
+  until the class spills, and for a random time of up to ``HOLD_MAX``
+  cycles after;
+- drain: local TX at line rate under ``DRAIN_LOAD`` (50%) until the class
+  has left spill mode, every hand-over has joined and the class holds at
+  most 64 cells of pool B.
+
+Every round therefore starts from an empty ring and crosses the spill
+threshold a cell at a time, with entries, hand-overs, joins and re-entries
+under traffic. Finding 5 needs the hand-over SOF in the cycle after the entry
+SOF. The far end hands ``PAIR_PERCENT`` of its picks (50% in
+``handover_after_entry``) to its MAC as two frames at once, so two one-beat
+frames start in consecutive cycles, which the limit of two beats in any three
+cycles allows.
 
 The bench counts each finding's case at the unit boundaries inside the top
 level:

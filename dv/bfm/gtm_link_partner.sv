@@ -240,7 +240,8 @@ module gtm_link_partner
       // handed to the source in one cycle, so two short frames can start in
       // consecutive cycles once the source has saved its credit.
       if (real'(now) >= far_free) begin
-        int picks = (pair_percent > 0 && $urandom_range(99) < pair_percent) ? 2 : 1;
+        int picks;
+        picks = (pair_percent > 0 && $urandom_range(99) < pair_percent) ? 2 : 1;
         for (int n = 0; n < picks; n++) begin
           gtm_frame f;
           f = null;

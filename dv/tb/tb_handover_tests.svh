@@ -133,7 +133,8 @@
       foreach (wr1_unappended[c]) wr1_unappended[c] = 0;
     end else begin
       if (dut.pb_wr1_append.valid) begin
-        int c = int'(dut.pb_wr1_append.cls);
+        int c;
+        c = int'(dut.pb_wr1_append.cls);
         if (wr1_unappended[c] > 0) wr1_unappended[c]--;
         if (wr1_unappended[c] == 0) append_wait[c] = 1'b0;
       end
