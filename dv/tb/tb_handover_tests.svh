@@ -281,8 +281,9 @@
     void'($value$plusargs("HOLD_MAX=%d", hold_max));
     void'($value$plusargs("PAIR_PERCENT=%d", pair_percent));
     deep_setup();
+    set_spill_cells(cls, 512, 480);
     apb_sync();
-    near_cells = int'(model.cfg.spill.spill_cells[cls]) - 40;
+    near_cells = 512 - 40;
     entries0 = spill_entries[cls];
     exits0 = spill_exits[cls];
     short0 = short_episodes;
