@@ -676,9 +676,10 @@ be high in under 1% of cycles. The model checks order and exactly-once on
 every frame. The time from the end of the pause to the exit is printed.
 ``handover_churn`` sends random sizes at 70% load on classes 0 to 3, with
 random local pauses of 500 to 5,000 quanta on them every 2,000 to 8,000
-cycles and spill and refill targets of 300 and 200 cells. Pauses this short
-let a class's ring fall back within the near distance between them, so the
-class leaves spill mode by a hand-over while its traffic continues. The test
+cycles and spill and refill targets of 300 and 200 cells. The pauses are kept
+this short so that a class's ring can fall back within the near distance
+between them and the class can leave spill mode by a hand-over while its
+traffic continues. The test
 needs at least 16 exits, every entry matched by an exit and every hand-over
 by a join at the end. Entries, exits, hand-overs and joins are printed per
 class.
