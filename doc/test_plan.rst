@@ -679,10 +679,9 @@ random local pauses of 500 to 5,000 quanta on them every 2,000 to 8,000
 cycles and spill and refill targets of 300 and 200 cells. The pauses are kept
 this short so that a class's ring can fall back within the near distance
 between them and the class can leave spill mode by a hand-over while its
-traffic continues. The test
-needs at least 16 exits, every entry matched by an exit and every hand-over
-by a join at the end. Entries, exits, hand-overs and joins are printed per
-class.
+traffic continues. The test needs at least 16 exits, every entry matched by
+an exit and every hand-over by a join at the end. Entries, exits, hand-overs
+and joins are printed per class.
 
 ``handover_after_entry`` and ``handover_join_before_append`` are the top-level
 forms of ordering findings 5 and 6. Class 2 alone carries frames of 60 to 64
