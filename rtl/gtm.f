@@ -21,6 +21,9 @@ rtl/cell/gtm_cell_alloc.sv
 rtl/cell/gtm_cell_scrap.sv
 rtl/cell/gtm_cell_bank.sv
 rtl/cell/gtm_cell_reader.sv
+rtl/cell/gtm_cell_write.sv
+rtl/cell/gtm_cell_join.sv
+rtl/cell/gtm_cell_shadow.sv
 rtl/cell/gtm_cell.sv
 rtl/sched/gtm_sched_arb.sv
 rtl/sched/gtm_sched.sv

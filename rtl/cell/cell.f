@@ -6,4 +6,7 @@ rtl/cell/gtm_cell_alloc.sv
 rtl/cell/gtm_cell_scrap.sv
 rtl/cell/gtm_cell_bank.sv
 rtl/cell/gtm_cell_reader.sv
+rtl/cell/gtm_cell_write.sv
+rtl/cell/gtm_cell_join.sv
+rtl/cell/gtm_cell_shadow.sv
 rtl/cell/gtm_cell.sv

@@ -417,6 +417,46 @@ module gtm_cell_reader
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stored_r[c] != '0) |-> (32'(head_valid_r[c]) + 32'(next_valid_r[c]) + 32'(returned[c]) == 2));
   end
+
+  // Lengths presented at each dequeue, in read order. Every frame read must
+  // have the length its class showed on o_head_bytes when it was dequeued.
+  logic [LEN_W-1:0] deq_bytes_q[$];
+  logic [LEN_W-1:0] read_bytes_r;
+  logic [LEN_W-1:0] read_bytes;
+  logic [LEN_W-1:0] deq_bytes_head;
+  logic deq_bytes_known;
+
+  assign read_bytes = (o_rd_beat.sof ? '0 : read_bytes_r) + LEN_W'(o_rd_beat.nbytes) + 1'b1;
+
+  always_comb begin
+    deq_bytes_known = (deq_bytes_q.size() != 0);
+    deq_bytes_head  = deq_bytes_known ? deq_bytes_q[0] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_bytes_q.delete();
+      read_bytes_r <= '0;
+    end else begin
+      if (o_rd_valid) begin
+        read_bytes_r <= read_bytes;
+        if (o_rd_beat.eof) begin
+          void'(deq_bytes_q.pop_front());
+        end
+      end
+      if (deq_take) begin
+        deq_bytes_q.push_back(o_head_bytes[i_deq_class]);
+      end
+    end
+  end
+
+  a_read_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_valid && o_rd_beat.eof |-> deq_bytes_known && (read_bytes == deq_bytes_head))
+  else
+    $error(
+        "gtm_cell: frame of %0d bytes read, %0d shown at its dequeue", read_bytes, deq_bytes_head
+    );
 `endif
 `endif
 

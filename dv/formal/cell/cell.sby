@@ -21,10 +21,10 @@ writer: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 
 [script]
-conserve: read_slang --no-synthesis-define -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv fv_fifo_rtl.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
-count: read_slang -DFORMAL -DFV_COUNT gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
-writer: read_slang -DFORMAL -DFV_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
-progress: read_slang -DFORMAL -DFV_PROGRESS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_cell.sv --top fv_cell
+conserve: read_slang --no-synthesis-define -DFORMAL -DFV_CONSERVE gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv fv_fifo_rtl.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_cell.sv --top fv_cell
+count: read_slang -DFORMAL -DFV_COUNT gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_cell.sv --top fv_cell
+writer: read_slang -DFORMAL -DFV_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_cell.sv --top fv_cell
+progress: read_slang -DFORMAL -DFV_PROGRESS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_cell.sv --top fv_cell
 prep -top fv_cell
 writer: chformal -assert -remove a:src=gtm_*
 writer: cutpoint w:u_dut.pend_done w:u_dut.wr1_room w:u_dut.avail_r w:u_dut.u_reader.head_valid_r
@@ -46,5 +46,8 @@ gtm_ram_sp.sv
 ../../../rtl/cell/gtm_cell_scrap.sv
 ../../../rtl/cell/gtm_cell_bank.sv
 ../../../rtl/cell/gtm_cell_reader.sv
+../../../rtl/cell/gtm_cell_write.sv
+../../../rtl/cell/gtm_cell_join.sv
+../../../rtl/cell/gtm_cell_shadow.sv
 ../../../rtl/cell/gtm_cell.sv
 fv_cell.sv

@@ -462,7 +462,7 @@ module fv_cell
       a_inv_wr0_open: assert (u_dut.wr0_open_r == wr0_open_r
                               && (!wr0_open_r || u_dut.wr0_class_r == wr0_cls_r));
       a_inv_wr1_open: assert (u_dut.wr1_open_r == wr1_open_r);
-      a_inv_wr0_cells: assert (!wr0_open_r || u_dut.wr0_cells_r == wr0_cnt_r);
+      a_inv_wr0_cells: assert (!wr0_open_r || u_dut.u_write.wr0_cells_r == wr0_cnt_r);
       a_inv_scrap_frame: assert (int'(u_dut.u_scrap.frame_cnt_r)
                                  == (wr0_open_r ? int'(wr0_cnt_r) : 0));
       for (int c = 0; c < NUM_CLASSES; c++) begin

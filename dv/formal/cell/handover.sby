@@ -21,10 +21,10 @@ cover: smtbmc bitwuzla
 conserve: smtbmc bitwuzla
 
 [script]
-writer: read_slang -DFORMAL -DFV_HO_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_handover.sv --top fv_handover
-order: read_slang -DFORMAL -DFV_ORDER -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_handover.sv --top fv_handover
-cover: read_slang -DFORMAL -DFV_ORDER -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_handover.sv --top fv_handover
-conserve: read_slang --no-synthesis-define -DFORMAL -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv fv_fifo_rtl.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell.sv fv_handover.sv --top fv_handover
+writer: read_slang -DFORMAL -DFV_HO_WRITER gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_handover.sv --top fv_handover
+order: read_slang -DFORMAL -DFV_ORDER -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_handover.sv --top fv_handover
+cover: read_slang -DFORMAL -DFV_ORDER -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv gtm_fifo.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_handover.sv --top fv_handover
+conserve: read_slang --no-synthesis-define -DFORMAL -DFV_ONE_CLASS gtm_pkg.sv gtm_ram_sp.sv gtm_rf_1r1w.sv fv_fifo_rtl.sv gtm_cell_alloc.sv gtm_cell_scrap.sv gtm_cell_bank.sv gtm_cell_reader.sv gtm_cell_write.sv gtm_cell_join.sv gtm_cell_shadow.sv gtm_cell.sv fv_handover.sv --top fv_handover
 prep -top fv_handover
 writer: chformal -assert -remove a:src=gtm_*
 writer: cutpoint w:u_dut.pend_done w:u_dut.wr1_room w:u_dut.avail_r w:u_dut.u_reader.head_valid_r
@@ -44,5 +44,8 @@ gtm_ram_sp.sv
 ../../../rtl/cell/gtm_cell_scrap.sv
 ../../../rtl/cell/gtm_cell_bank.sv
 ../../../rtl/cell/gtm_cell_reader.sv
+../../../rtl/cell/gtm_cell_write.sv
+../../../rtl/cell/gtm_cell_join.sv
+../../../rtl/cell/gtm_cell_shadow.sv
 ../../../rtl/cell/gtm_cell.sv
 fv_handover.sv
