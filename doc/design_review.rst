@@ -370,9 +370,12 @@ bench's ``tests.txt``.
      - high
      - The three writes are also refused while ``SPILL_MODE.clk_en`` is set,
        which stays set while any ring holds data or any hand-over has not
-       joined. A ``SEG_COUNT`` write below a segment that an idle class still
-       holds is not refused, which is listed as a known issue
-     - Top ``reg_hbm_clk_en``
+       joined. An idle class still holds its newest segment, so a
+       ``SEG_COUNT`` write is also refused below the number of segments the
+       spill unit has taken since reset, which covers the free list and the
+       segment held ready as well
+     - Top ``reg_hbm_clk_en``, ``reg_seg_held``; regs bench
+       ``c8_seg_held``
    * - N4
      - A read error on the block just before a block-aligned epoch boundary
        finds no kept start map, because only the boundary block's map is

@@ -38,6 +38,8 @@ cases:
 - a write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` while any class
   is spilling or the spill unit still holds ring data (``SPILL_MODE`` not
   zero, its ``clk_en`` bit included);
+- a write to ``SEG_COUNT`` below a segment that the spill unit may still hand
+  out or hold, as given in the field notes below;
 - a write that would leave a checked field out of its range, as given in the
   field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152,
   ``RESERVE_CELLS`` below 314, an alpha code above 9, ``LOCAL_RATE`` of 3,
@@ -513,6 +515,14 @@ Deep path registers
   class is spilling or ``SPILL_MODE.clk_en`` is set. A class that has handed
   over keeps ring data with its spill bit clear until the join, and
   ``clk_en`` stays set until then. ``SEG_COUNT`` takes 1 to 1,024.
+- ``SEG_COUNT`` is also refused below the number of segments the spill unit
+  has taken from its never-used segments since reset. It takes them in order
+  0, 1, 2 and so on, and always one ahead of need, so once segment ``s`` is
+  the highest that has been written, a write below ``s + 2`` is refused
+  (below ``s + 1`` when ``s + 1`` is the whole area). Every segment under that
+  number is held by a class, waits in the free list or is held ready, and
+  an idle class keeps its newest one, so a smaller area would leave segments
+  outside it in use. Only a reset of the block lowers the number.
 - A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
   free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
   stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.

@@ -89,8 +89,9 @@ Addresses and segments
   the next 64 KiB. Block ``b`` (0 to 255) of a segment is at
   ``hbm_base + s × 65,536 + b × 256``. After reset the free list hands out
   segments 0, 1, 2 and so on in order, and once every segment has been used, in
-  the order they were freed. ``hbm_base`` and ``seg_count`` must not change
-  while any class holds a segment.
+  the order they were freed. ``hbm_base`` must not change while any ring
+  holds data, and ``seg_count`` must not drop below a segment taken since
+  reset. The register block refuses both writes (register map section).
 
 Ring position
   Each class counts its blocks from 0 after reset (its block number). Block

@@ -647,6 +647,14 @@ header is checked against the same table and against the block over APB.
        with ``SPILL_CTRL.enable`` cleared and ``SPILL_MODE`` reading 0, the
        same write is taken. The test fails if that window is never read
      - Ring area locked until the join
+   * - ``reg_seg_held``
+     - Class 5 spills 200 frames of 1,000 to 1,500 bytes under a local pause
+       and drains. With ``SPILL_CTRL.enable`` clear and ``SPILL_MODE`` reading
+       0, ``SEG_USED`` must read 1, and with ``s`` the highest segment seen
+       in the HBM write addresses (at least 2), ``SEG_COUNT`` writes of ``s``
+       and ``s + 1`` must return ``PSLVERR`` and leave 1,024, while ``s + 2``
+       and then 1,024 are taken
+     - Ring area kept above the segments in use
    * - ``reg_reset_mid``
      - Registers away from reset, traffic both ways, a reset in mid-traffic
        with a frame on each port and an APB read in the first cycle after it,

@@ -879,6 +879,65 @@
     check_idle();
   endtask
 
+  // Highest ring segment written since reset, from the AXI write addresses
+  // with HBM_BASE at its reset value of 0
+  int seg_written_top = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_written_top <= -1;
+    end else if (hbm_awvalid && hbm_awready && int'(hbm_awaddr >> 16) > seg_written_top) begin
+      seg_written_top <= int'(hbm_awaddr >> 16);
+    end
+  end
+
+  // With every class idle, class 5 still holds its newest segment and the
+  // segment manager holds the next one ready, so SEG_COUNT may not drop
+  // below either
+  task automatic test_reg_seg_held();
+    logic [31:0] mode;
+    logic [31:0] dummy;
+    longint      start;
+    int          newest;
+    deep_setup();
+    u_local.send_pfc(8'h20, one_time(5, 65535));
+    wait_cycles(300);
+    send_frames(PORT_SPAN, 200, 1000, 1500, 8'h20);
+    start = now;
+    mode = '0;
+    while (!mode[5] && now - start < 100_000) begin
+      wait_cycles(100);
+      reg_read(REG_SPILL_MODE, mode);
+    end
+    if (!mode[5]) tb_error("class 5 never spilled");
+    while (u_span.pending() > 0) wait_cycles(100);
+    u_local.send_pfc(8'h20, one_time(5, 0));
+    drain(300_000);
+    set_spill_enable(1'b0);
+    apb_sync();
+    start = now;
+    reg_read(REG_SPILL_MODE, mode);
+    while (mode[8:0] != 0 && now - start < 50_000) begin
+      wait_cycles(100);
+      reg_read(REG_SPILL_MODE, mode);
+    end
+    if (mode[8:0] != 0) tb_error($sformatf("SPILL_MODE %h after the drain with spilling off", mode));
+
+    newest = seg_written_top;
+    $display("reg seg held: segments 0 to %0d written, SPILL_MODE %h", newest, mode);
+    if (newest < 2) tb_error($sformatf("only segments 0 to %0d written, three or more expected", newest));
+    expect_value("SEG_USED", 16'h060C, 32'd1);
+    apb_expect(1'b1, 16'h0514, 32'(newest), 1'b1, dummy);
+    apb_expect(1'b1, 16'h0514, 32'(newest + 1), 1'b1, dummy);
+    expect_value("SEG_COUNT", 16'h0514, 32'd1024);
+    apb_expect(1'b1, 16'h0514, 32'(newest + 2), 1'b0, dummy);
+    expect_value("SEG_COUNT", 16'h0514, 32'(newest + 2));
+    apb_expect(1'b1, 16'h0514, 32'd1024, 1'b0, dummy);
+    expect_value("SEG_COUNT", 16'h0514, 32'd1024);
+    check_class_counters(1'b1);
+    check_idle();
+  endtask
+
   // Registers written away from reset, traffic, a reset in mid-traffic, then
   // every register at reset and every counter at the model's count
   task automatic test_reg_reset_mid();
@@ -955,10 +1014,14 @@
         test_reg_hbm_clk_en();
         report();
       end
+      "reg_seg_held": begin
+        test_reg_seg_held();
+        report();
+      end
       default: ;
     endcase
   end
 
   string reg_test_names[$] = '{"reg_map", "reg_header", "counters_mixed", "counter_race", "irq_overrun",
                                "irq_seg_drop", "reg_spill_refuse", "reg_reset_mid",
-                               "reg_hbm_clk_en"};
+                               "reg_hbm_clk_en", "reg_seg_held"};

@@ -180,6 +180,7 @@ package gtm_pkg;
     logic [CELL_CNT_W-1:0]                  pool_a_free;
     logic [CELL_CNT_W-1:0]                  pool_b_free;
     logic [SEG_CNT_W-1:0]                   seg_used;
+    logic [SEG_CNT_W-1:0]                   seg_high;      // segments handed out since reset
   } gtm_status_t;
 
   function automatic logic [LEN_W-1:0] record_bytes(input logic [LEN_W-1:0] len);

@@ -210,7 +210,8 @@ module gtm_regs_cfg
         current = 32'(cfg_r.spill.seg_count);
         merged = merge_strobe(current, i_wdata, i_strb);
         refused = spilling || (merged[SEG_CNT_W-1:0] == '0)
-                  || (merged[SEG_CNT_W-1:0] > SEG_CNT_W'(SEG_COUNT_MAX));
+                  || (merged[SEG_CNT_W-1:0] > SEG_CNT_W'(SEG_COUNT_MAX))
+                  || (merged[SEG_CNT_W-1:0] < i_status.seg_high);
         if (i_wr_en && !refused) begin
           cfg_nxt.spill.seg_count = merged[SEG_CNT_W-1:0];
         end

@@ -65,6 +65,7 @@ module gtm_spill
 
     // STATUS AND EVENTS
     output logic           [SEG_CNT_W-1:0] o_seg_used,
+    output logic           [SEG_CNT_W-1:0] o_seg_high,
     output logic                           o_clk_en,
     output gtm_spill_evt_t                 o_evt
 );
@@ -341,6 +342,7 @@ module gtm_spill
       .i_free_valid(seg_free),
       .i_free_seg  (seg_free_idx),
       .o_used      (o_seg_used),
+      .o_high      (o_seg_high),
       .o_busy      (seg_busy)
   );
 

@@ -28,6 +28,7 @@ module gtm_spill_seg
     input logic [SEG_IDX_W-1:0] i_free_seg,
 
     output logic [SEG_CNT_W-1:0] o_used,
+    output logic [SEG_CNT_W-1:0] o_high,  // segments below it may be in use
     output logic                 o_busy
 );
 
@@ -122,6 +123,7 @@ module gtm_spill_seg
   end
 
   assign o_valid = ready_valid_r;
+  assign o_high = fresh_r;
   assign o_idx = ready_idx_r;
   assign o_none  = !ready_valid_r && !fresh_left && (stored == '0) && !list_rd_pending_r
                    && !rel_valid;
@@ -200,6 +202,9 @@ module gtm_spill_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SEG_CNT_W'(SEGS));
   a_list_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stored <= SEG_CNT_W'(SEGS));
+  a_high_in_area :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r <= i_seg_count)
+  else $error("gtm_spill_seg: a segment in use lies outside the ring area");
 `endif
 
 endmodule

@@ -155,6 +155,7 @@ module gtm_top
   gtm_charge_ret_t                                     spill_ret;
   gtm_spill_evt_t                                      spill_evt;
   logic              [  SEG_CNT_W-1:0]                 seg_used;
+  logic              [  SEG_CNT_W-1:0]                 seg_high;
   logic                                                spill_clk_en;
 
   // SCHEDULERS
@@ -216,6 +217,7 @@ module gtm_top
     status.pool_a_free  = pa_free;
     status.pool_b_free  = pb_free;
     status.seg_used     = seg_used;
+    status.seg_high     = seg_high;
   end
 
   // PFC, BOTH PORTS
@@ -454,6 +456,7 @@ module gtm_top
       .i_hbm_rresp    (i_hbm_rresp),
       .i_hbm_rlast    (i_hbm_rlast),
       .o_seg_used     (seg_used),
+      .o_seg_high     (seg_high),
       .o_clk_en       (spill_clk_en),
       .o_evt          (spill_evt)
   );

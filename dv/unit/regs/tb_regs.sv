@@ -99,7 +99,7 @@ module tb_regs;
 
   task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
                               input logic [APB_DATA_W-1:0] data,
-                              output logic [APB_DATA_W-1:0] rdata);
+                              output logic [APB_DATA_W-1:0] rdata, input bit expect_err = 1'b0);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -109,9 +109,9 @@ module tb_regs;
     penable = 1'b1;
     while (!pready) next_cycle();
     rdata = prdata;
-    if (pslverr) begin
+    if (pslverr !== expect_err) begin
       errors++;
-      $display("ERROR: PSLVERR on %h", addr);
+      $display("ERROR: PSLVERR %b on %h, expected %b", pslverr, addr, expect_err);
     end
     next_cycle();
     psel    = 1'b0;
@@ -506,6 +506,24 @@ module tb_regs;
     apb_check("C7 its bytes", 16'h2058, 1500);
   endtask
 
+  // SEG_COUNT may not drop below the segments the spill unit has handed out
+  task automatic case_c8_seg_held();
+    logic [APB_DATA_W-1:0] unused;
+    status.seg_high = SEG_CNT_W'(6);
+    apb_transfer(1'b1, 16'h0514, 32'd5, unused, 1'b1);
+    apb_transfer(1'b1, 16'h0514, 32'd1, unused, 1'b1);
+    apb_check("C8 SEG_COUNT after refused writes", 16'h0514, 32'd1024);
+    if (cfg.spill.seg_count != SEG_CNT_W'(1024)) begin
+      errors++;
+      $display("ERROR: C8 seg_count %0d after refused writes", cfg.spill.seg_count);
+    end
+    apb_write(16'h0514, 32'd6);
+    apb_check("C8 SEG_COUNT at the segments handed out", 16'h0514, 32'd6);
+    status.seg_high = SEG_CNT_W'(0);
+    apb_write(16'h0514, 32'd1);
+    apb_check("C8 SEG_COUNT with no segment handed out", 16'h0514, 32'd1);
+  endtask
+
   task automatic run_directed(string name);
     case (name)
       "c1_clear_read":      case_c1_clear_read();
@@ -516,6 +534,7 @@ module tb_regs;
       "c5_high_latch":      case_c5_high_latch();
       "c6_other_clear":     case_c6_other_clear();
       "c7_deep_events":     case_c7_deep_events();
+      "c8_seg_held":        case_c8_seg_held();
       default: begin
         errors++;
         $display("ERROR: unknown directed test %s", name);

@@ -62,6 +62,7 @@ module tb_spill;
   logic                                   w0_valid = 1'b0;
   gtm_beat_t                              w0_beat = '0;
   logic [SEG_CNT_W-1:0]                   seg_used;
+  logic [SEG_CNT_W-1:0]                   seg_high;
   logic                                   clk_en;
   gtm_spill_evt_t                         evt;
 
@@ -146,6 +147,7 @@ module tb_spill;
     .i_hbm_rresp      (rresp),
     .i_hbm_rlast      (rlast),
     .o_seg_used       (seg_used),
+    .o_seg_high       (seg_high),
     .o_clk_en         (clk_en),
     .o_evt            (evt)
   );
@@ -263,6 +265,7 @@ module tb_spill;
   longint    ev_lost_bytes = 0;
   longint    ev_seg_drop_charge = 0;
   bit        wrote_class[NUM_CLASSES];       // class has written a block since reset
+  bit        seg_written[int];               // segments written since reset
 
   // counts
   int        w1_frames = 0;
@@ -638,6 +641,17 @@ module tb_spill;
     end
     if (int'(seg_used) != expect_segments) begin
       fail($sformatf("o_seg_used %0d when quiet, %0d classes hold their newest segment", seg_used, expect_segments));
+    end
+
+    // Fresh segments go first, and one more is held ready while the area has one
+    if (seg_written.size() > 0) begin
+      int expect_high;
+      expect_high = seg_written.size() + 1;
+      if (expect_high > int'(cfg.seg_count)) expect_high = int'(cfg.seg_count);
+      if (int'(seg_high) != expect_high) begin
+        fail($sformatf("o_seg_high %0d when quiet, %0d segments written and %0d in the area", seg_high,
+                       seg_written.size(), cfg.seg_count));
+      end
     end
     if (pb_resv != '0) begin
       fail($sformatf("o_pb_resv %0d when quiet", pb_resv));
@@ -1021,6 +1035,7 @@ module tb_spill;
       aw_q.delete();
       w_first_q.delete();
       w_beat = 0;
+      seg_written.delete();
     end else begin
       if (awvalid && awready) begin
         if (!in_window(awaddr)) begin
@@ -1030,6 +1045,7 @@ module tb_spill;
           fail($sformatf("AWID %0d", awid));
         end
         aw_q.push_back(awaddr);
+        seg_written[int'((awaddr - cfg.hbm_base) >> 16)] = 1'b1;
       end
       if (wvalid && wready) begin
         if (w_beat == 0) begin
