@@ -231,6 +231,7 @@ module tb_spill;
   int        exits[NUM_CLASSES];
   int        entries[NUM_CLASSES];
   int        entries_before_join[NUM_CLASSES];  // entries while a hand-over waits for its join
+  int        spilled_before_join[NUM_CLASSES];  // frames spilled meanwhile, in the newer epoch
   longint    spill_cycles[NUM_CLASSES];
 
   bit     adm_busy = 1'b0;
@@ -775,6 +776,9 @@ module tb_spill;
           if (cur_spill) begin
             ring_open[c] = 1'b1;
             sof_spill_class[c] = 1'b1;
+            if (pb_epoch_q[c] != ep_m[c]) begin
+              spilled_before_join[c]++;
+            end
           end
           if (rate_gbps > 0) begin
             pace_x1000 += longint'((t.len + WIRE_OVERHEAD_BYTES) * WIRE_CYCLES_X1000 / rate_gbps);
@@ -1458,6 +1462,7 @@ module tb_spill;
       exits[c] = 0;
       entries[c] = 0;
       entries_before_join[c] = 0;
+      spilled_before_join[c] = 0;
       spill_cycles[c] = 0;
       max_class_cells[c] = 0;
       pack_lanes[c] = 0;

@@ -352,12 +352,8 @@
   // After a pause of egress the class leaves spill mode by a hand-over under
   // steady 60% load: its later frames go to pool B in a side run, the spill
   // unit requests the join once its older frames are written, and nothing is
-  // written to HBM afterwards. With reentry set, egress pauses again and
-  // again, long enough for the class to reach its spill threshold, so it
-  // spills again before a join at least once.
-  task automatic test_handover(input int low, input int high, input int count, input bit reentry);
-    longint written_mid;
-    int     joins_seen;
+  // written to HBM afterwards.
+  task automatic start_handover_load(input int low, input int high, input int count);
     start();
     // One class refills 60% of line rate only with a refill target well above
     // the 152-cell floor, so the targets are the registers' reset values
@@ -371,22 +367,17 @@
     wait_cycles(3000);
     if (entries[0] == 0) fail("class 0 never entered spill mode during the egress pause");
     u_pool.pause_class(0, 1'b0);
-    if (reentry) begin
-      repeat (12) begin
-        wait_cycles(1500 + int'($urandom % 3000));
-        u_pool.pause_class(0, 1'b1);
-        wait_cycles(1000 + int'($urandom % 3000));
-        u_pool.pause_class(0, 1'b0);
-      end
-    end
+  endtask
+
+  // The class must be out of spill mode, with nothing written to HBM, while the load goes on
+  task automatic check_handover_end();
+    longint written_mid;
     wait_cycles(20000);
     written_mid = u_hbm.bytes_written;
-    joins_seen = u_pool.joins;
     wait_cycles(8000);
     $display("class 0: %0d entries (%0d before a join), %0d hand-overs, %0d joins, %0d side-run frames, %0d bytes to HBM in the last 8000 cycles of load",
              entries[0], entries_before_join[0], handovers[0], u_pool.joins, u_pool.side_frames,
              u_hbm.bytes_written - written_mid);
-    if (reentry && entries_before_join[0] == 0) fail("class 0 never spilled again before a join");
     if (tx_q.size() == 0) fail("the offered load ended inside the measurement window");
     if (handovers[0] == 0 || u_pool.joins == 0) fail("class 0 never left spill mode by a hand-over");
     if (u_pool.joins != handovers[0] && u_pool.joins + 1 != handovers[0])
@@ -394,6 +385,76 @@
     if (spill_mode[0]) fail("class 0 in spill mode at the end of 60% load");
     if (u_hbm.bytes_written != written_mid)
       fail($sformatf("%0d bytes written to HBM in the last 8000 cycles of 60%% load", u_hbm.bytes_written - written_mid));
+  endtask
+
+  task automatic test_handover(input int low, input int high, input int count);
+    start_handover_load(low, high, count);
+    check_handover_end();
+    finish_test();
+  endtask
+
+  // Egress stops in the cycle after each hand-over. Refill of the older frames
+  // then halts at the refill target while the side run grows, so the class
+  // reaches its spill threshold and spills again before the join. The newer
+  // frames wait in the ring behind the epoch boundary until egress resumes.
+  task automatic test_handover_reentry(input int rounds);
+    int reached;
+    int waited;
+    int seen;
+    int entries_seen;
+    int joins_at_entry;
+    int held;
+    start_handover_load(60, 1500, 2000);
+    reached = 0;
+    held = 0;
+    for (int round = 0; round < rounds; round++) begin
+      seen = handovers[0];
+      waited = 0;
+      while (handovers[0] == seen) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 100_000) fail($sformatf("round %0d: no hand-over in 100000 cycles", round));
+      end
+      u_pool.pause_class(0, 1'b1);
+
+      // re-entry before the join
+      entries_seen = entries_before_join[0];
+      waited = 0;
+      while (entries_before_join[0] == entries_seen && u_pool.joins != handovers[0] && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (entries_before_join[0] != entries_seen) begin
+        reached++;
+        joins_at_entry = u_pool.joins;
+        wait_cycles(1500);
+        if (u_pool.joins == joins_at_entry) held++;
+      end
+
+      // a missed round still leaves the class spilling for the next one
+      waited = 0;
+      while (!spill_mode[0]) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 20_000) fail($sformatf("round %0d: class 0 did not spill again with egress paused", round));
+      end
+      u_pool.pause_class(0, 1'b0);
+
+      // the join follows the older frames
+      waited = 0;
+      while (u_pool.joins != handovers[0]) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 100_000) fail($sformatf("round %0d: no join in 100000 cycles after egress resumed", round));
+      end
+      if (tx_q.size() < 800) push_random(1200, 1, 60, 1500);
+    end
+    $display("class 0: re-entry before the join in %0d of %0d rounds, join after egress resumed in %0d, %0d frames spilled before a join",
+             reached, rounds, held, spilled_before_join[0]);
+    if (reached != rounds) fail($sformatf("re-entry before the join reached in %0d of %0d rounds", reached, rounds));
+    if (spilled_before_join[0] < reached) fail("a re-entry spilled no frame before its join");
+    if (held == 0) fail("no round kept newer frames behind the epoch boundary until egress resumed");
+    check_handover_end();
     finish_test();
   endtask
 
@@ -795,10 +856,10 @@
       "flush_rewrite":      test_flush_rewrite();
       "exit_in_flight":     test_exit_in_flight();
       "drain_behind_write": test_drain_behind_write();
-      "handover":           test_handover(60, 1500, 3000, 1'b0);
-      "handover_60":        test_handover(60, 60, 9000, 1'b0);
-      "handover_9212":      test_handover(9212, 9212, 300, 1'b0);
-      "handover_reentry":   test_handover(60, 9212, 600, 1'b1);
+      "handover":           test_handover(60, 1500, 3000);
+      "handover_60":        test_handover(60, 60, 9000);
+      "handover_9212":      test_handover(9212, 9212, 300);
+      "handover_reentry":   test_handover_reentry(4);
       "seg_exhaust":        test_seg_exhaust();
       "rd_slverr_intact":   test_rd_slverr_intact();
       "rd_slverr_garbage":  test_rd_slverr_garbage();
