@@ -16,15 +16,22 @@ The unit is built from these parts (``rtl/spill``):
 - the packer, which dispatches staged frames, turns them into records and
   records into blocks, and keeps one partial block per class in a block store
   (``gtm_spill_pack``);
-- the segment manager, with the free list and the successor table
-  (``gtm_spill_seg``);
+- the segment manager, with the free list, the successor table and segment
+  release (``gtm_spill_seg``);
 - the write engine, with AXI writes, commit and the failed-write list
   (``gtm_spill_wr``);
-- the refill engine, with AXI reads and pool B reservations
-  (``gtm_spill_rd``);
+- the refill engine, with AXI reads, pool B reservations and the pool B free
+  count less the unit's own recent claims (``gtm_spill_rd``);
 - the tracker, with 64 tags, the landing buffer and the per-class release
   order (``gtm_spill_trk``);
-- the unpacker, which turns blocks back into cells (``gtm_spill_unpack``).
+- the unpacker, which turns blocks back into cells (``gtm_spill_unpack``),
+  with the block and record header checks of each burst
+  (``gtm_spill_unpack_check``);
+- the hand-over logic, with the caught-up flags, the refill read limits and
+  the join request (``gtm_spill_hand``);
+- the writer 1 select between drain-through frames and refilled cells
+  (``gtm_spill_w1``);
+- the charge return to ``adm_s2l`` and the event outputs (``gtm_spill_ret``).
 
 Normal operation
 ~~~~~~~~~~~~~~~~

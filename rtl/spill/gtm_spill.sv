@@ -71,9 +71,6 @@ module gtm_spill
 );
 
   localparam int STAGE_WORDS = 256;
-  // Ring lag that still allows a hand-over, above the steady lag of one write
-  // and one read latency at line rate (1 us at 12.5 GB/s, 50 blocks)
-  localparam int NEAR_BLOCKS = 64;
   localparam int STAGE_PTR_W = $clog2(STAGE_WORDS) + 1;
 
   // CLOCK GATE
@@ -82,9 +79,9 @@ module gtm_spill
   logic gclk;
   logic busy;
   logic clk_en;
-  logic [NUM_CLASSES-1:0] own_epoch_r;  // epoch the unit may still hand to writer 1
+  logic [NUM_CLASSES-1:0] own_epoch;  // epoch the unit may still hand to writer 1
 
-  assign clk_en = !i_rst_n || (|i_spill_mode) || i_in_valid || busy || (own_epoch_r != i_adm_epoch);
+  assign clk_en = !i_rst_n || (|i_spill_mode) || i_in_valid || busy || (own_epoch != i_adm_epoch);
 
   gtm_clk_gate u_clk_gate (
       .i_clk    (i_clk),
@@ -138,118 +135,60 @@ module gtm_spill
   assign o_room = stage_room && i_rst_n;
 
   // RING STATE OF EACH CLASS
-  gtm_spill_pos_t [NUM_CLASSES-1:0]              pend;
-  gtm_spill_pos_t [NUM_CLASSES-1:0]              commit;
-  gtm_spill_pos_t [NUM_CLASSES-1:0]              rpos;
-  logic           [NUM_CLASSES-1:0]              dirty;
-  logic           [NUM_CLASSES-1:0]              inflight;
-  logic           [NUM_CLASSES-1:0]              outstanding;
-  logic           [NUM_CLASSES-1:0]              open;
+  gtm_spill_pos_t  [NUM_CLASSES-1:0]              pend;
+  gtm_spill_pos_t  [NUM_CLASSES-1:0]              commit;
+  gtm_spill_pos_t  [NUM_CLASSES-1:0]              rpos;
+  logic            [NUM_CLASSES-1:0]              dirty;
+  logic            [NUM_CLASSES-1:0]              inflight;
+  logic            [NUM_CLASSES-1:0]              outstanding;
+  logic            [NUM_CLASSES-1:0]              open;
   // Refill policy status, not used by the hand-over
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [NUM_CLASSES-1:0]              refill_held;
+  logic            [NUM_CLASSES-1:0]              refill_held;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [NUM_CLASSES-1:0][AVAIL_W-1:0] class_room;
-  logic           [NUM_CLASSES-1:0]              caught_up_r;
-  logic           [NUM_CLASSES-1:0]              near_r;
-  logic           [NUM_CLASSES-1:0]              read_caught_r;
-
-  // Under steady load the ring is never exactly caught up, because every
-  // frame that arrives meanwhile is packed. Admission may therefore hand a
-  // class over once its ring is near, and the join still waits for every
-  // older frame. Drain-through needs the exact condition.
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      caught_up_r   <= '1;
-      near_r        <= '1;
-      read_caught_r <= '1;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic [BLK_W-1:0] lag;
-        lag = pend[c].blk - rpos[c].blk;
-        caught_up_r[c]   <= (rpos[c] == pend[c]) && !outstanding[c] && !open[c]
-                            && !inflight[c] && !dirty[c];
-        near_r[c] <= (lag < BLK_W'(NEAR_BLOCKS));
-        read_caught_r[c] <= (rpos[c] == commit[c]) && !inflight[c];
-      end
-    end
-  end
-
-  assign o_caught_up = near_r;
-
-  // POOL B AVAIL SEEN BY THE UNIT
-  // i_pb_avail shows the unit's own reservations only AVAIL_LAT + 2 cycles
-  // after they are made, so those of the last cycles are taken off here.
-  localparam int OWN_WIN = AVAIL_LAT + 2;
-
-  logic                           issue;
-  logic                           drain_resv_valid;
-  logic        [        7:0]      drain_resv_cells;
-  logic        [        7:0]      grant;
-  logic        [OWN_WIN-1:0][8:0] own_resv_r;
-  logic signed [AVAIL_W+1:0]      avail_wide;
-  logic signed [AVAIL_W-1:0]      avail_comp;
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      own_resv_r <= '0;
-    end else begin
-      own_resv_r <= {
-        own_resv_r[OWN_WIN-2:0],
-        (issue ? 9'(BLOCK_CELLS) : 9'd0)
-                     + (drain_resv_valid ? {1'b0, drain_resv_cells} : 9'd0)
-                     + {1'b0, grant}
-      };
-    end
-  end
-
-  always_comb begin
-    avail_wide = (AVAIL_W + 2)'(i_pb_avail);
-    for (int i = 0; i < OWN_WIN; i++) begin
-      avail_wide = avail_wide - (AVAIL_W + 2)'(own_resv_r[i]);
-    end
-    if (avail_wide < -(2 ** (AVAIL_W - 1))) begin
-      avail_comp = AVAIL_W'(-(2 ** (AVAIL_W - 1)));
-    end else begin
-      avail_comp = AVAIL_W'(avail_wide);
-    end
-  end
+  logic            [NUM_CLASSES-1:0][AVAIL_W-1:0] class_room;
+  logic            [NUM_CLASSES-1:0]              caught_up;
+  logic            [NUM_CLASSES-1:0]              read_caught;
+  logic signed     [    AVAIL_W-1:0]              avail;
+  logic                                           issue;
+  logic                                           drain_resv_valid;
+  logic            [            7:0]              drain_resv_cells;
 
   // PACKER
-  logic                                         seg_valid;
-  logic            [  SEG_IDX_W-1:0]            seg_idx;
-  logic                                         seg_none;
-  logic                                         seg_take;
-  logic                                         link_valid;
-  logic            [  SEG_IDX_W-1:0]            link_from;
-  logic            [  SEG_IDX_W-1:0]            link_to;
-  logic                                         first_valid;
-  logic            [    CLASS_W-1:0]            first_cls;
-  logic                                         emit_valid;
-  gtm_spill_emit_t                              emit;
-  logic                                         emit_ready;
-  logic                                         row_read_valid;
-  logic            [    CLASS_W-1:0]            row_read_cls;
-  logic            [            1:0]            row_read_row;
-  logic                                         bs_re;
-  logic            [    CLASS_W+1:0]            bs_raddr;
-  logic            [     DATA_W-1:0]            bs_rdata;
-  logic                                         drain_valid;
-  gtm_beat_t                                    drain_beat;
-  logic                                         drain_ready;
-  logic            [    CLASS_W-1:0]            drain_resv_cls;
-  logic            [NUM_CLASSES-1:0]            bnd_valid;
-  gtm_spill_pos_t  [NUM_CLASSES-1:0]            bnd_pos;
-  logic            [NUM_CLASSES-1:0]            bnd_epoch;
-  logic            [NUM_CLASSES-1:0][BLK_W-1:0] bnd_blk;
-  logic            [NUM_CLASSES-1:0][MAP_W-1:0] bnd_map;
-  logic            [NUM_CLASSES-1:0]            pack_holds;
-  gtm_frame_evt_t                               seg_drop;
-  logic                                         seg_drop_ready;
-  logic                                         pack_busy;
-  logic            [NUM_CLASSES-1:0][BLK_W-1:0] pack_wblk;
-  logic            [NUM_CLASSES-1:0][MAP_W-1:0] pack_map;
-  logic            [NUM_CLASSES-1:0][MAP_W-1:0] pack_prev_map;
+  logic                                           seg_valid;
+  logic            [  SEG_IDX_W-1:0]              seg_idx;
+  logic                                           seg_none;
+  logic                                           seg_take;
+  logic                                           link_valid;
+  logic            [  SEG_IDX_W-1:0]              link_from;
+  logic            [  SEG_IDX_W-1:0]              link_to;
+  logic                                           first_valid;
+  logic            [    CLASS_W-1:0]              first_cls;
+  logic                                           emit_valid;
+  gtm_spill_emit_t                                emit;
+  logic                                           emit_ready;
+  logic                                           row_read_valid;
+  logic            [    CLASS_W-1:0]              row_read_cls;
+  logic            [            1:0]              row_read_row;
+  logic                                           bs_re;
+  logic            [    CLASS_W+1:0]              bs_raddr;
+  logic            [     DATA_W-1:0]              bs_rdata;
+  logic                                           drain_valid;
+  gtm_beat_t                                      drain_beat;
+  logic                                           drain_ready;
+  logic            [    CLASS_W-1:0]              drain_resv_cls;
+  logic            [NUM_CLASSES-1:0]              bnd_valid;
+  gtm_spill_pos_t  [NUM_CLASSES-1:0]              bnd_pos;
+  logic            [NUM_CLASSES-1:0]              bnd_epoch;
+  logic            [NUM_CLASSES-1:0][  BLK_W-1:0] bnd_blk;
+  logic            [NUM_CLASSES-1:0][  MAP_W-1:0] bnd_map;
+  logic            [NUM_CLASSES-1:0]              pack_holds;
+  gtm_frame_evt_t                                 seg_drop;
+  logic                                           seg_drop_ready;
+  logic                                           pack_busy;
+  logic            [NUM_CLASSES-1:0][  BLK_W-1:0] pack_wblk;
+  logic            [NUM_CLASSES-1:0][  MAP_W-1:0] pack_map;
+  logic            [NUM_CLASSES-1:0][  MAP_W-1:0] pack_prev_map;
 
   gtm_spill_pack u_pack (
       .i_clk             (gclk),
@@ -264,12 +203,12 @@ module gtm_spill
       .i_beat_data       (beat_data),
       .o_beat_ready      (beat_ready),
       .i_class_waiting   (class_waiting),
-      .i_caught_up       (caught_up_r),
-      .i_own_epoch       (own_epoch_r),
+      .i_caught_up       (caught_up),
+      .i_own_epoch       (own_epoch),
       .i_pb_epoch        (i_pb_epoch),
-      .i_read_caught     (read_caught_r),
+      .i_read_caught     (read_caught),
       .i_class_room      (class_room),
-      .i_pb_avail        (avail_comp),
+      .i_pb_avail        (avail),
       .o_pend            (pend),
       .o_dirty           (dirty),
       .o_wblk            (pack_wblk),
@@ -315,35 +254,39 @@ module gtm_spill
   logic [SEG_IDX_W-1:0] look_seg;
   logic                 look_done;
   logic [SEG_IDX_W-1:0] look_next;
-  logic                 seg_free;
-  logic [SEG_IDX_W-1:0] seg_free_idx;
   logic                 seg_consumed;
   logic [SEG_IDX_W-1:0] seg_consumed_idx;
   logic                 seg_passed;
   logic [  CLASS_W-1:0] seg_passed_cls;
   logic [SEG_IDX_W-1:0] seg_passed_idx;
   logic                 seg_busy;
+  logic                 tag_done;
+  logic [  CLASS_W-1:0] tag_done_cls;
 
   gtm_spill_seg u_seg (
-      .i_clk       (gclk),
-      .i_rst_n     (i_rst_n),
-      .i_seg_count (i_cfg.seg_count),
-      .o_valid     (seg_valid),
-      .o_idx       (seg_idx),
-      .o_none      (seg_none),
-      .i_take      (seg_take),
-      .i_link_valid(link_valid),
-      .i_link_from (link_from),
-      .i_link_to   (link_to),
-      .i_look_valid(look_valid),
-      .i_look_seg  (look_seg),
-      .o_look_done (look_done),
-      .o_look_next (look_next),
-      .i_free_valid(seg_free),
-      .i_free_seg  (seg_free_idx),
-      .o_used      (o_seg_used),
-      .o_high      (o_seg_high),
-      .o_busy      (seg_busy)
+      .i_clk           (gclk),
+      .i_rst_n         (i_rst_n),
+      .i_seg_count     (i_cfg.seg_count),
+      .o_valid         (seg_valid),
+      .o_idx           (seg_idx),
+      .o_none          (seg_none),
+      .i_take          (seg_take),
+      .i_link_valid    (link_valid),
+      .i_link_from     (link_from),
+      .i_link_to       (link_to),
+      .i_look_valid    (look_valid),
+      .i_look_seg      (look_seg),
+      .o_look_done     (look_done),
+      .o_look_next     (look_next),
+      .i_consumed_valid(seg_consumed),
+      .i_consumed_cls  (tag_done_cls),
+      .i_consumed_seg  (seg_consumed_idx),
+      .i_passed_valid  (seg_passed),
+      .i_passed_cls    (seg_passed_cls),
+      .i_passed_seg    (seg_passed_idx),
+      .o_used          (o_seg_used),
+      .o_high          (o_seg_high),
+      .o_busy          (seg_busy)
   );
 
   // WRITES
@@ -411,39 +354,44 @@ module gtm_spill
   assign o_hbm_awburst = 2'b01;
   assign o_hbm_wstrb   = '1;
 
-  // REFILL LIMIT OF EACH CLASS
-  // Refill reads stop at the epoch boundary until the pool B list is in the
-  // epoch of the records past it, and a class whose join has been requested
-  // and not yet taken reads nothing, so every burst the unpacker takes is of
-  // the epoch of its class list. The refill engine sees the limit as the
-  // committed pointer, which is a record boundary like the epoch boundary.
-  gtm_spill_pos_t [NUM_CLASSES-1:0] read_limit;
+  // HAND-OVER
+  logic           [NUM_CLASSES-1:0] near;
   logic           [NUM_CLASSES-1:0] bnd_live;
+  gtm_spill_pos_t [NUM_CLASSES-1:0] read_limit;
 
-  assign bnd_live = bnd_valid & (bnd_epoch ^ i_pb_epoch);
+  gtm_spill_hand u_hand (
+      .i_clk        (i_clk),
+      .i_gclk       (gclk),
+      .i_rst_n      (i_rst_n),
+      .i_pend       (pend),
+      .i_commit     (commit),
+      .i_rpos       (rpos),
+      .i_dirty      (dirty),
+      .i_inflight   (inflight),
+      .i_outstanding(outstanding),
+      .i_open       (open),
+      .i_bnd_valid  (bnd_valid),
+      .i_bnd_pos    (bnd_pos),
+      .i_bnd_epoch  (bnd_epoch),
+      .i_epoch_held (epoch_held),
+      .i_pack_holds (pack_holds),
+      .i_adm_epoch  (i_adm_epoch),
+      .i_pb_epoch   (i_pb_epoch),
+      .o_own_epoch  (own_epoch),
+      .o_pb_join    (o_pb_join),
+      .o_caught_up  (caught_up),
+      .o_near       (near),
+      .o_read_caught(read_caught),
+      .o_bnd_live   (bnd_live),
+      .o_read_limit (read_limit)
+  );
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic [BLK_W-1:0] ahead;
-      logic             bnd_before;
-      ahead      = commit[c].blk - bnd_pos[c].blk;
-      bnd_before = !ahead[BLK_W-1] && ((ahead != '0) || (commit[c].lane > bnd_pos[c].lane));
-      if (own_epoch_r[c] != i_pb_epoch[c]) begin
-        read_limit[c] = rpos[c];
-      end else if (bnd_live[c] && bnd_before) begin
-        read_limit[c] = bnd_pos[c];
-      end else begin
-        read_limit[c] = commit[c];
-      end
-    end
-  end
+  assign o_caught_up = near;
 
   // REFILL
   logic                                             tag_valid;
   logic           [   HBM_ID_W-1:0]                 tag;
   gtm_spill_tag_t                                   issue_info;
-  logic                                             tag_done;
-  logic           [    CLASS_W-1:0]                 tag_done_cls;
   logic           [            3:0]                 tag_done_cells;
   logic                                             cell_written;
   logic                                             rd_busy;
@@ -463,7 +411,7 @@ module gtm_spill
       .i_first_seg       (seg_idx),
       .o_rpos            (rpos),
       .o_outstanding     (outstanding),
-      .i_active          (~caught_up_r),
+      .i_active          (~caught_up),
       .o_look_valid      (look_valid),
       .o_look_seg        (look_seg),
       .i_look_done       (look_done),
@@ -482,7 +430,7 @@ module gtm_spill
       .i_arready         (i_hbm_arready),
       .o_arid            (o_hbm_arid),
       .o_araddr          (o_hbm_araddr),
-      .i_pb_avail        (avail_comp),
+      .i_pb_avail        (i_pb_avail),
       .i_pb_class_cells  (i_pb_main_cells),
       .i_drain_resv_valid(drain_resv_valid),
       .i_drain_resv_cls  (drain_resv_cls),
@@ -492,7 +440,7 @@ module gtm_spill
       .o_pb_resv         (o_pb_resv),
       .o_class_room      (class_room),
       .o_refill_held     (refill_held),
-      .o_grant           (grant),
+      .o_avail           (avail),
       .o_busy            (rd_busy)
   );
 
@@ -619,263 +567,50 @@ module gtm_spill
       .o_busy          (unpack_busy)
   );
 
-  // SEGMENT RELEASE
-  // A segment is freed once its last block is unpacked and the reads have
-  // looked up its successor. Until then the class may still write its
-  // successor link, which must not land in a segment another class owns.
-  logic [NUM_CLASSES-1:0]                consumed_r;
-  logic [NUM_CLASSES-1:0]                passed_r;
-  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0] release_seg_r;
-  logic [NUM_CLASSES-1:0]                release_r;
-  logic [NUM_CLASSES-1:0]                consumed_nxt;
-  logic [NUM_CLASSES-1:0]                passed_nxt;
-  logic [    CLASS_W-1:0]                release_pick;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      consumed_nxt[c] = consumed_r[c] || (seg_consumed && tag_done_cls == CLASS_W'(c));
-      passed_nxt[c]   = passed_r[c] || (seg_passed && seg_passed_cls == CLASS_W'(c));
-    end
-    release_pick = '0;
-    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-      if (release_r[c]) begin
-        release_pick = CLASS_W'(c);
-      end
-    end
-  end
-
-  assign seg_free     = |release_r;
-  assign seg_free_idx = release_seg_r[release_pick];
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      consumed_r <= '0;
-      passed_r   <= '0;
-      release_r  <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (consumed_nxt[c] && passed_nxt[c]) begin
-          consumed_r[c] <= 1'b0;
-          passed_r[c]   <= 1'b0;
-          release_r[c]  <= 1'b1;
-        end else begin
-          consumed_r[c] <= consumed_nxt[c];
-          passed_r[c]   <= passed_nxt[c];
-          if (seg_free && release_pick == CLASS_W'(c)) begin
-            release_r[c] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (seg_consumed && tag_done_cls == CLASS_W'(c)) begin
-        release_seg_r[c] <= seg_consumed_idx;
-      end else if (seg_passed && seg_passed_cls == CLASS_W'(c)) begin
-        release_seg_r[c] <= seg_passed_idx;
-      end
-    end
-  end
-
   // WRITER 1
-  // A source offered and not yet taken stays selected, so the beat is stable.
-  logic offer_hold_r;
-  logic offer_drain_r;
-  logic prefer_drain_r;
-  logic sel_drain;
-
-  always_comb begin
-    if (offer_hold_r) begin
-      sel_drain = offer_drain_r;
-    end else if (cell_valid && drain_valid) begin
-      sel_drain = prefer_drain_r;
-    end else begin
-      sel_drain = drain_valid;
-    end
-  end
-
-  // Refill bursts are read only in the epoch of their class list, which is
-  // then the unit's own epoch.
-  always_comb begin
-    o_pb_beat = sel_drain ? drain_beat : unpack_cell;
-    if (!sel_drain) begin
-      o_pb_beat.epoch = own_epoch_r[unpack_cell.cls];
-    end
-  end
-
-  assign o_pb_valid   = (sel_drain ? drain_valid : cell_valid) && i_rst_n;
-  assign cell_ready   = !sel_drain && i_pb_ready;
-  assign drain_ready  = sel_drain && i_pb_ready;
-  assign cell_written = o_pb_valid && i_pb_ready;
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      offer_hold_r   <= 1'b0;
-      offer_drain_r  <= 1'b0;
-      prefer_drain_r <= 1'b0;
-    end else begin
-      offer_hold_r  <= o_pb_valid && !i_pb_ready;
-      offer_drain_r <= sel_drain;
-      if (cell_written) begin
-        prefer_drain_r <= !sel_drain;
-      end
-    end
-  end
-
-  // DROP RETURNS
-  logic                     seg_ret_valid;
-  logic [CLASS_W+LEN_W-1:0] seg_ret_data;
-  logic                     seg_ret_pop;
-  // Fill level of a FIFO sized so that it is never needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [              2:0] seg_ret_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                     skip_ret_valid;
-  logic [ CLASS_W+LANE_W:0] skip_ret_data;
-  logic                     skip_ret_pop;
-  logic                     skip_ret_ready;
-  // Fill level of a FIFO sized so that it is never needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [              2:0] skip_ret_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gtm_fifo #(
-      .WIDTH(CLASS_W + LEN_W),
-      .DEPTH(4)
-  ) u_seg_ret (
-      .i_clk       (gclk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(seg_drop.valid),
-      .o_push_ready(seg_drop_ready),
-      .i_push_data ({seg_drop.cls, seg_drop.bytes}),
-      .o_pop_valid (seg_ret_valid),
-      .i_pop_ready (seg_ret_pop),
-      .o_pop_data  (seg_ret_data),
-      .o_count     (seg_ret_count)
+  gtm_spill_w1 u_w1 (
+      .i_clk        (gclk),
+      .i_rst_n      (i_rst_n),
+      .i_drain_valid(drain_valid),
+      .i_drain_beat (drain_beat),
+      .o_drain_ready(drain_ready),
+      .i_cell_valid (cell_valid),
+      .i_cell       (unpack_cell),
+      .o_cell_ready (cell_ready),
+      .i_own_epoch  (own_epoch),
+      .o_pb_valid   (o_pb_valid),
+      .i_pb_ready   (i_pb_ready),
+      .o_pb_beat    (o_pb_beat),
+      .o_written    (cell_written)
   );
 
-  gtm_fifo #(
-      .WIDTH     (CLASS_W + LANE_W + 1),
-      .DEPTH     (4),
-      .NEVER_FULL(1'b1)
-  ) u_skip_ret (
-      .i_clk       (gclk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(skip_valid),
-      .o_push_ready(skip_ret_ready),
-      .i_push_data ({skip_cls, skip_lanes}),
-      .o_pop_valid (skip_ret_valid),
-      .i_pop_ready (skip_ret_pop),
-      .o_pop_data  (skip_ret_data),
-      .o_count     (skip_ret_count)
+  // CHARGE RETURN AND EVENTS
+  logic ret_busy;
+
+  gtm_spill_ret u_ret (
+      .i_clk           (i_clk),
+      .i_gclk          (gclk),
+      .i_rst_n         (i_rst_n),
+      .i_seg_drop      (seg_drop),
+      .o_seg_drop_ready(seg_drop_ready),
+      .i_skip_valid    (skip_valid),
+      .i_skip_cls      (skip_cls),
+      .i_skip_lanes    (skip_lanes),
+      .i_pb_append     (i_pb_append),
+      .i_hbm_err       (hbm_err),
+      .i_lost          (lost),
+      .i_wr_err        (wr_err),
+      .i_rd_err        (rd_err),
+      .o_ret           (o_ret),
+      .o_evt           (o_evt),
+      .o_busy          (ret_busy)
   );
-
-  // CHARGE RETURN (UNGATED)
-  // Appends go first. A queued drop is popped only in a cycle without an
-  // append, and the queue keeps the gated clock running until it is empty.
-  assign seg_ret_pop  = !i_pb_append.valid && seg_ret_valid;
-  assign skip_ret_pop = !i_pb_append.valid && !seg_ret_valid && skip_ret_valid;
-
-  gtm_charge_ret_t ret_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_r <= '0;
-    end else begin
-      ret_r <= '0;
-      if (i_pb_append.valid) begin
-        ret_r.valid  <= 1'b1;
-        ret_r.cls    <= i_pb_append.cls;
-        ret_r.charge <= BYTE_CNT_W'(record_bytes(i_pb_append.bytes));
-      end else if (seg_ret_valid) begin
-        ret_r.valid  <= 1'b1;
-        ret_r.cls    <= seg_ret_data[LEN_W+:CLASS_W];
-        ret_r.charge <= BYTE_CNT_W'(record_bytes(seg_ret_data[LEN_W-1:0]));
-        ret_r.drop   <= 1'b1;
-      end else if (skip_ret_valid) begin
-        ret_r.valid  <= 1'b1;
-        ret_r.cls    <= skip_ret_data[LANE_W+1+:CLASS_W];
-        ret_r.charge <= BYTE_CNT_W'(skip_ret_data[LANE_W:0]) << 3;
-        ret_r.drop   <= 1'b1;
-      end
-    end
-  end
-
-  // Forced to its reset value for the whole reset, including its first cycle
-  assign o_ret = i_rst_n ? ret_r : '0;
-
-  // JOIN REQUEST (UNGATED)
-  // The unit asks pool B to join a class's side run once it holds no frame of
-  // its own epoch of the class: none in staging or arriving there, none in
-  // the packer or on writer 1 from it, none in the ring before the boundary
-  // and none in a read or the unpacker. It then takes admission's epoch.
-  // The inputs come from gated flops, which hold still while the clock is
-  // off, and the request is on the ungated clock so it is always one cycle.
-  logic [NUM_CLASSES-1:0] ring_own;
-  logic [NUM_CLASSES-1:0] join_req;
-  logic [NUM_CLASSES-1:0] join_r;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (bnd_valid[c]) begin
-        ring_own[c] = (rpos[c] != bnd_pos[c]) || outstanding[c] || open[c];
-      end else begin
-        ring_own[c] = (rpos[c] != pend[c]) || outstanding[c] || open[c] || inflight[c] || dirty[c];
-      end
-      join_req[c] = (own_epoch_r[c] != i_adm_epoch[c]) && !join_r[c]
-                 && !epoch_held[c][own_epoch_r[c]] && !pack_holds[c] && !ring_own[c];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      join_r      <= '0;
-      own_epoch_r <= '0;
-    end else begin
-      join_r      <= join_req;
-      own_epoch_r <= own_epoch_r ^ join_req;
-    end
-  end
-
-  assign o_pb_join = join_r;
-
-  // EVENTS (UNGATED)
-  gtm_spill_evt_t evt;
-
-  always_comb begin
-    evt          = '0;
-    evt.refilled = i_pb_append;
-    evt.hbm_err  = hbm_err;
-    evt.lost     = lost;
-    evt.seg_drop = seg_drop;
-    evt.wr_err   = wr_err;
-    evt.rd_err   = rd_err;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_evt <= '0;
-    end else begin
-      o_evt <= evt;
-    end
-  end
 
   assign busy = stage_busy || pack_busy || seg_busy || wr_busy || rd_busy || trk_busy
-                || unpack_busy || (|consumed_r) || (|passed_r) || (|release_r) || seg_ret_valid || skip_ret_valid || (|inflight)
-                || (~&caught_up_r);
+                || unpack_busy || ret_busy || (|inflight) || (~&caught_up);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_pb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pb_valid && !i_pb_ready |=> o_pb_valid && $stable(
-      o_pb_beat
-  ))
-  else $error("gtm_spill: writer 1 beat changed while waiting");
-  a_skip_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_valid |-> skip_ret_ready);
   a_gated_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !clk_en |-> !o_pb_valid && !o_hbm_awvalid && !o_hbm_wvalid && !o_hbm_arvalid)
@@ -883,24 +618,10 @@ module gtm_spill
   a_write_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hbm_awvalid |-> o_hbm_awaddr[7:0] == '0);
-  a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seg_consumed && seg_passed && seg_passed_cls == tag_done_cls |-> seg_consumed_idx == seg_passed_idx);
   a_bid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hbm_bvalid |-> i_hbm_bid == '0);
 
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_join_checks
-    a_join_pulse :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pb_join[c] |=> !o_pb_join[c])
-    else $error("gtm_spill: join request of class %0d longer than one cycle", c);
-    a_join_epoch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pb_join[c] |-> own_epoch_r[c] == i_adm_epoch[c] && own_epoch_r[c] != i_pb_epoch[c])
-    else $error("gtm_spill: join of class %0d requested without a hand-over", c);
-    a_one_handover :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      own_epoch_r[c] == i_adm_epoch[c] || own_epoch_r[c] == i_pb_epoch[c])
-    else $error("gtm_spill: class %0d has three epochs live", c);
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_epoch_checks
     a_wr1_epoch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pb_valid && o_pb_beat.sof && o_pb_beat.cls == CLASS_W'(c) |-> o_pb_beat.epoch == i_pb_epoch[c])

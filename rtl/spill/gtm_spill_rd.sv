@@ -52,7 +52,7 @@ module gtm_spill_rd
     output logic [CELL_CNT_W-1:0] o_pb_resv,
     output logic [NUM_CLASSES-1:0][AVAIL_W-1:0] o_class_room,
     output logic [NUM_CLASSES-1:0] o_refill_held,  // pool B share nearly full
-    output logic [7:0] o_grant,  // guarantee cells taken this cycle
+    output logic signed [AVAIL_W-1:0] o_avail,  // less the unit's own recent claims
 
     output logic o_busy
 );
@@ -86,8 +86,9 @@ module gtm_spill_rd
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_now;
   logic [NUM_CLASSES-1:0] eligible;
   logic pool_ok;
+  logic signed [AVAIL_W-1:0] avail;
 
-  assign pool_ok = (i_pb_avail >= $signed(AVAIL_W'(BLOCK_CELLS + AVAIL_SLACK)));
+  assign pool_ok = (avail >= $signed(AVAIL_W'(BLOCK_CELLS + AVAIL_SLACK)));
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -134,7 +135,7 @@ module gtm_spill_rd
         claim_any = 1'b1;
       end
     end
-    claim_room = (AVAIL_W + 1)'(i_pb_avail) - (AVAIL_W + 1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
+    claim_room = (AVAIL_W + 1)'(avail) - (AVAIL_W + 1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
     claim_want  = (used[claim_cls] < AVAIL_W'(GUARANTEE_CELLS))
                   ? AVAIL_W'(GUARANTEE_CELLS) - used[claim_cls] : '0;
     claim_cells = '0;
@@ -142,8 +143,6 @@ module gtm_spill_rd
       claim_cells = (claim_room[AVAIL_W-1:0] < claim_want) ? claim_room[AVAIL_W-1:0] : claim_want;
     end
   end
-
-  assign o_grant = 8'(claim_cells);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,6 +248,41 @@ module gtm_spill_rd
   end
 
   assign o_issue = issue_r;
+
+  // POOL B AVAIL SEEN BY THE UNIT
+  // i_pb_avail shows the unit's own reservations only AVAIL_LAT + 2 cycles
+  // after they are made, so those of the last cycles are taken off here.
+  localparam int OWN_WIN = AVAIL_LAT + 2;
+
+  logic        [OWN_WIN-1:0][8:0] own_resv_r;
+  logic signed [AVAIL_W+1:0]      avail_wide;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_resv_r <= '0;
+    end else begin
+      own_resv_r <= {
+        own_resv_r[OWN_WIN-2:0],
+        (issue_r ? 9'(BLOCK_CELLS) : 9'd0)
+                     + (i_drain_resv_valid ? {1'b0, i_drain_resv_cells} : 9'd0)
+                     + {1'b0, 8'(claim_cells)}
+      };
+    end
+  end
+
+  always_comb begin
+    avail_wide = (AVAIL_W + 2)'(i_pb_avail);
+    for (int i = 0; i < OWN_WIN; i++) begin
+      avail_wide = avail_wide - (AVAIL_W + 2)'(own_resv_r[i]);
+    end
+    if (avail_wide < -(2 ** (AVAIL_W - 1))) begin
+      avail = AVAIL_W'(-(2 ** (AVAIL_W - 1)));
+    end else begin
+      avail = AVAIL_W'(avail_wide);
+    end
+  end
+
+  assign o_avail = avail;
   assign o_issue_info = issue_info_r;
   assign addr         = i_hbm_base + {{(HBM_ADDR_W-SEG_IDX_W-16){1'b0}}, issue_info_r.seg,
                                       issue_info_r.blk[BLK_IN_SEG_W-1:0], 8'd0};

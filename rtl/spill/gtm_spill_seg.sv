@@ -1,4 +1,4 @@
-// HBM segment free list and per-class successor table.
+// HBM segment free list, per-class successor table and segment release.
 module gtm_spill_seg
   import gtm_pkg::*;
 #(
@@ -24,8 +24,12 @@ module gtm_spill_seg
     output logic [SEG_IDX_W-1:0] o_look_next,
 
     // RELEASE
-    input logic                 i_free_valid,
-    input logic [SEG_IDX_W-1:0] i_free_seg,
+    input logic                 i_consumed_valid,  // last block of a segment unpacked
+    input logic [  CLASS_W-1:0] i_consumed_cls,
+    input logic [SEG_IDX_W-1:0] i_consumed_seg,
+    input logic                 i_passed_valid,    // reads moved past a segment
+    input logic [  CLASS_W-1:0] i_passed_cls,
+    input logic [SEG_IDX_W-1:0] i_passed_seg,
 
     output logic [SEG_CNT_W-1:0] o_used,
     output logic [SEG_CNT_W-1:0] o_high,  // segments below it may be in use
@@ -49,6 +53,8 @@ module gtm_spill_seg
   logic                 fresh_left;
   logic                 refill;
 
+  logic                 free_valid;
+  logic [SEG_IDX_W-1:0] free_seg;
   logic                 rel_valid;
   logic [SEG_IDX_W-1:0] rel_seg;
   logic                 rel_ready;
@@ -64,9 +70,9 @@ module gtm_spill_seg
   ) u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_free_valid),
+      .i_push_valid(free_valid),
       .o_push_ready(rel_ready),
-      .i_push_data (i_free_seg),
+      .i_push_data (free_seg),
       .o_pop_valid (rel_valid),
       .i_pop_ready (list_wr),
       .o_pop_data  (rel_seg),
@@ -176,6 +182,66 @@ module gtm_spill_seg
     end
   end
 
+  // SEGMENT RELEASE
+  // A segment is freed once its last block is unpacked and the reads have
+  // looked up its successor. Until then the class may still write its
+  // successor link, which must not land in a segment another class owns.
+  logic [NUM_CLASSES-1:0]                consumed_r;
+  logic [NUM_CLASSES-1:0]                passed_r;
+  logic [NUM_CLASSES-1:0][SEG_IDX_W-1:0] release_seg_r;
+  logic [NUM_CLASSES-1:0]                release_r;
+  logic [NUM_CLASSES-1:0]                consumed_nxt;
+  logic [NUM_CLASSES-1:0]                passed_nxt;
+  logic [    CLASS_W-1:0]                release_pick;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      consumed_nxt[c] = consumed_r[c] || (i_consumed_valid && i_consumed_cls == CLASS_W'(c));
+      passed_nxt[c]   = passed_r[c] || (i_passed_valid && i_passed_cls == CLASS_W'(c));
+    end
+    release_pick = '0;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      if (release_r[c]) begin
+        release_pick = CLASS_W'(c);
+      end
+    end
+  end
+
+  assign free_valid = |release_r;
+  assign free_seg   = release_seg_r[release_pick];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      consumed_r <= '0;
+      passed_r   <= '0;
+      release_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (consumed_nxt[c] && passed_nxt[c]) begin
+          consumed_r[c] <= 1'b0;
+          passed_r[c]   <= 1'b0;
+          release_r[c]  <= 1'b1;
+        end else begin
+          consumed_r[c] <= consumed_nxt[c];
+          passed_r[c]   <= passed_nxt[c];
+          if (free_valid && release_pick == CLASS_W'(c)) begin
+            release_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_consumed_valid && i_consumed_cls == CLASS_W'(c)) begin
+        release_seg_r[c] <= i_consumed_seg;
+      end else if (i_passed_valid && i_passed_cls == CLASS_W'(c)) begin
+        release_seg_r[c] <= i_passed_seg;
+      end
+    end
+  end
+
   // SEGMENTS IN USE
   logic [SEG_CNT_W-1:0] used_r;
 
@@ -183,19 +249,23 @@ module gtm_spill_seg
     if (!i_rst_n) begin
       used_r <= '0;
     end else begin
-      used_r <= used_r + SEG_CNT_W'(i_take) - SEG_CNT_W'(i_free_valid);
+      used_r <= used_r + SEG_CNT_W'(i_take) - SEG_CNT_W'(free_valid);
     end
   end
 
   assign o_used = used_r;
-  assign o_busy = rel_valid || link_valid || list_rd_pending_r || o_look_done;
+  assign o_busy = rel_valid || link_valid || list_rd_pending_r || o_look_done || (|consumed_r)
+                  || (|passed_r) || (|release_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ready_valid_r);
   a_release_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> rel_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> rel_ready);
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_consumed_valid && i_passed_valid && i_passed_cls == i_consumed_cls |-> i_consumed_seg == i_passed_seg);
   a_link_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_valid |-> link_ready);
   a_used_range :

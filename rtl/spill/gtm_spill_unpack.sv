@@ -72,22 +72,21 @@ module gtm_spill_unpack
   // block of its class, which repeats them in its header, is still coming.
   // The starts of the last block before an epoch boundary come from the
   // packer, so such a block never waits for a read that follows the join.
-  logic           [NUM_CLASSES-1:0] map_kept;
-  logic           [NUM_CLASSES-1:0] map_local;
-  logic           [NUM_CLASSES-1:0] map_known;
-  logic           [NUM_CLASSES-1:0] can_wait;
-  logic           [NUM_CLASSES-1:0] eligible;
-  logic                             loading_r;
-  logic                             active_r;
-  logic           [    CLASS_W-1:0] rr_r;
-  logic           [    CLASS_W-1:0] pick;
-  logic                             pick_valid;
+  logic [NUM_CLASSES-1:0] map_kept;
+  logic [NUM_CLASSES-1:0] map_local;
+  logic [NUM_CLASSES-1:0] map_known;
+  logic [NUM_CLASSES-1:0] can_wait;
+  logic [NUM_CLASSES-1:0] eligible;
+  logic                   loading_r;
+  logic                   active_r;
+  logic [    CLASS_W-1:0] rr_r;
+  logic [    CLASS_W-1:0] pick;
+  logic                   pick_valid;
 
   // While a burst is unpacked the next one is loaded. For the class being
   // unpacked that is the burst after its head, taken only when it is good.
-  logic                             pending_r;
-  gtm_spill_tag_t                   info;
-  logic           [    CLASS_W-1:0] cls;
+  logic                   pending_r;
+  logic [    CLASS_W-1:0] cls;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -115,38 +114,19 @@ module gtm_spill_unpack
   assign o_load_cls    = pick;
   assign o_load_second = active_r && (pick == cls);
 
-  // BLOCK CHECKS AT START
+  // BURST START
   // A loaded burst starts when the unpacker is idle, one cycle after the
   // previous burst, so the tracker's head has moved to it.
-  logic                                  start;
-  gtm_spill_tag_t                        new_info;
-  logic               [     CLASS_W-1:0] new_cls;
-  logic               [ ROWS*DATA_W-1:0] burst_r;
-  gtm_spill_blk_hdr_t                    blk_hdr;
-  logic                                  blk_good;
-  logic               [FAIL_ENTRIES-1:0] fail_hit;
-  logic                                  range_hit;
-  logic               [       BLK_W-1:0] range_from_lo;
-  logic               [       BLK_W-1:0] range_to_hi;
-  logic                                  load_map_valid;
-  logic               [       MAP_W-1:0] load_map;
+  logic                             start;
+  gtm_spill_tag_t                   new_info;
+  logic           [    CLASS_W-1:0] new_cls;
+  logic           [ROWS*DATA_W-1:0] burst_r;
+  logic                             load_map_valid;
+  logic           [      MAP_W-1:0] load_map;
 
   assign start    = (i_burst_valid || pending_r) && !active_r;
   assign new_info = i_burst_info;
   assign new_cls  = new_info.cls;
-  assign blk_hdr  = i_burst[LANE_BITS-1:0];
-  assign blk_good = blk_hdr_ok(blk_hdr, new_cls, new_info.blk[7:0]);
-
-  always_comb begin
-    for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      fail_hit[e] = i_fail_valid[e] && (i_fail_cls[e] == new_cls)
-                    && (i_fail_blk[e] == new_info.blk);
-    end
-  end
-
-  assign range_from_lo = new_info.blk - i_range_lo[new_cls];
-  assign range_to_hi   = i_range_hi[new_cls] - new_info.blk;
-  assign range_hit     = i_range_valid[new_cls] && !range_from_lo[BLK_W-1] && !range_to_hi[BLK_W-1];
 
   // Record starts of this block, from the next block's header or from the
   // packer. The packer's copy is taken when the load is requested, because
@@ -176,95 +156,43 @@ module gtm_spill_unpack
     end
   end
 
-  // PER-LANE RECORD CHECKS
-  // Every lane is checked as a record header when the burst starts, so a step
-  // only selects its lane's results. The fit against the start map matters
-  // only in a bad block, whose starts are the map.
-  logic [LANES-1:0]                  new_good;
-  logic [LANES-1:0][REC_LANES_W-1:0] new_pay;  // payload lanes of the record
-  logic [LANES-1:0]                  new_fits;
-  logic [LANES-1:0]                  new_starts;
-  logic [LANES-1:0]                  lane_good_r;
-  logic [LANES-1:0][REC_LANES_W-1:0] lane_pay_r;
-  logic [LANES-1:0]                  lane_fits_r;
-  logic [LANES-1:0]                  new_err;
-  logic [LANES-1:0]                  lane_err_r;
-  logic [LANES-1:0]                  after_found;  // a known start lies past lane i
-  logic [LANES-1:0][     LANE_W-1:0] after_lane;  // the first one
-  logic [LANES-1:0]                  after_found_prev;
-  logic [LANES-1:0][     LANE_W-1:0] after_lane_prev;
+  // HEADER CHECKS
+  logic                                         start_bad;
+  logic           [LANE_W-1:0]                  start_first;
+  logic           [ LANES-1:0]                  lane_good;
+  logic           [ LANES-1:0][REC_LANES_W-1:0] lane_pay;
+  logic           [ LANES-1:0]                  lane_fits;
+  logic           [ LANES-1:0]                  lane_err;
+  logic                                         burst_done;
+  gtm_spill_tag_t                               info;
 
-  // First known start past each lane, by doubling the span searched
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      after_found[i] = (i < LANES - 1) && new_starts[(i+1)%LANES];
-      after_lane[i]  = LANE_W'(i + 1);
-    end
-    for (int b = 0; b < LANE_W; b++) begin
-      after_found_prev = after_found;
-      after_lane_prev  = after_lane;
-      for (int i = 0; i < LANES; i++) begin
-        if (!after_found_prev[i] && (i + (1 << b) < LANES)) begin
-          after_found[i] = after_found_prev[(i+(1<<b))%LANES];
-          after_lane[i]  = after_lane_prev[(i+(1<<b))%LANES];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    new_starts = '0;
-    if (load_map_valid) begin
-      new_starts[LANES-1:1] = load_map;
-    end
-    for (int i = 1; i < LANES; i++) begin
-      if ((LANE_W + 1)'(i) >= new_info.stop) begin
-        new_starts[i] = 1'b0;
-      end
-    end
-    new_good = '0;
-    new_pay  = '0;
-    new_fits = '0;
-    new_err  = '0;
-    for (int i = 1; i < LANES; i++) begin
-      gtm_spill_rec_hdr_t hdr;
-      logic [REC_LANES_W:0] rec_end;
-
-      hdr         = i_burst[i*LANE_BITS+:LANE_BITS];
-      new_good[i] = rec_hdr_ok(hdr, new_cls);
-      new_pay[i]  = REC_LANES_W'((hdr.len + LEN_W'(7)) >> 3);
-      new_err[i]  = hdr.err;
-      rec_end     = (REC_LANES_W + 1)'(i) + (REC_LANES_W + 1)'(rec_lanes(hdr.len));
-      if (after_found[i]) begin
-        new_fits[i] = (rec_end == (REC_LANES_W + 1)'(after_lane[i]));
-      end else if (new_info.at_commit) begin
-        new_fits[i] = (rec_end == (REC_LANES_W + 1)'(new_info.stop));
-      end else begin
-        new_fits[i] = (rec_end >= (REC_LANES_W + 1)'(LANES));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start) begin
-      lane_good_r <= new_good;
-      lane_pay_r  <= new_pay;
-      lane_fits_r <= new_fits;
-      lane_err_r  <= new_err;
-    end
-  end
-
-  // Entries retire at the end of the burst, checked against the current block
-  logic [FAIL_ENTRIES-1:0] cur_fail_hit;
-  logic [       BLK_W-1:0] cur_to_hi;
-
-  always_comb begin
-    for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      cur_fail_hit[e] = i_fail_valid[e] && (i_fail_cls[e] == cls) && (i_fail_blk[e] == info.blk);
-    end
-  end
-
-  assign cur_to_hi = i_range_hi[cls] - info.blk;
+  gtm_spill_unpack_check u_check (
+      .i_clk        (i_clk),
+      .i_start      (start),
+      .i_burst      (i_burst),
+      .i_burst_info (new_info),
+      .i_burst_rerr (i_burst_rerr),
+      .i_map_valid  (load_map_valid),
+      .i_map        (load_map),
+      .o_bad        (start_bad),
+      .o_first      (start_first),
+      .o_lane_good  (lane_good),
+      .o_lane_pay   (lane_pay),
+      .o_lane_fits  (lane_fits),
+      .o_lane_err   (lane_err),
+      .i_fail_valid (i_fail_valid),
+      .i_fail_cls   (i_fail_cls),
+      .i_fail_blk   (i_fail_blk),
+      .i_fail_end   (i_fail_end),
+      .o_fail_clear (o_fail_clear),
+      .i_range_valid(i_range_valid),
+      .i_range_lo   (i_range_lo),
+      .i_range_hi   (i_range_hi),
+      .i_range_end  (i_range_end),
+      .o_range_clear(o_range_clear),
+      .i_done       (burst_done),
+      .i_info       (info)
+  );
 
   gtm_spill_tag_t info_r;
   logic bad_r;
@@ -344,7 +272,6 @@ module gtm_spill_unpack
   logic step;
   logic [LANE_W:0] p_next;
   logic [LANE_W:0] skip_n;
-  logic burst_done;
 
   logic [LANE_W-1:0] p_lane;
   logic at_start;  // p is a known record start
@@ -352,7 +279,7 @@ module gtm_spill_unpack
   assign p_lane   = p_r[LANE_W-1:0];
   assign rec_hdr  = burst_r[p_lane*LANE_BITS+:LANE_BITS];
   assign rec_len  = rec_hdr.len;
-  assign rec_good = lane_good_r[p_lane];
+  assign rec_good = lane_good[p_lane];
   assign at_start = starts[{1'b0, p_lane}];
 
   // Next known start after the current lane
@@ -374,7 +301,7 @@ module gtm_spill_unpack
   // known start. Otherwise the record is delimited by the start map alone.
   assign expect_hdr = !lost_r[cls] && !blind_r[cls] && (rem_r[cls] == '0);
   assign take_hdr   = expect_hdr && rec_good
-                      && (!bad_r || (map_valid_r && at_start && lane_fits_r[p_lane]));
+                      && (!bad_r || (map_valid_r && at_start && lane_fits[p_lane]));
   assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && at_start;
   assign lose = expect_hdr && !take_hdr && !take_blind;
   assign blind_eff = blind_r[cls] || take_blind;
@@ -385,9 +312,9 @@ module gtm_spill_unpack
 
   always_comb begin
     q        = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
-    rem_eff  = take_hdr ? lane_pay_r[p_lane] : rem_r[cls];
+    rem_eff  = take_hdr ? lane_pay[p_lane] : rem_r[cls];
     left_eff = take_hdr ? rec_len : left_r[cls];
-    err_eff  = take_hdr ? lane_err_r[p_lane] : (err_r[cls] || take_blind);
+    err_eff  = take_hdr ? lane_err[p_lane] : (err_r[cls] || take_blind);
     limit    = blind_eff ? q_start - q : info.stop - q;
     n        = 4'd8 - 4'(fill_r[cls]);
     if (!blind_eff && ({1'b0, rem_eff} < 12'(n))) begin
@@ -522,9 +449,9 @@ module gtm_spill_unpack
       if (start) begin
         pending_r   <= 1'b0;
         active_r    <= 1'b1;
-        bad_r       <= i_burst_rerr || !blk_good || (|fail_hit) || range_hit;
+        bad_r       <= start_bad;
         map_valid_r <= load_map_valid;
-        first_r     <= blk_hdr.first;
+        first_r     <= start_first;
         p_r         <= {1'b0, new_info.start};
         cells_r     <= '0;
         skip_r      <= '0;
@@ -623,17 +550,6 @@ module gtm_spill_unpack
   assign o_skip_valid = burst_done && (skip_r + skip_n != '0);
   assign o_skip_cls   = cls;
   assign o_skip_lanes = skip_r + skip_n;
-
-  // An entry is retired once a read has covered every lane its write committed
-  always_comb begin
-    for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      o_fail_clear[e] = burst_done && cur_fail_hit[e] && (info.stop >= i_fail_end[e]);
-    end
-    o_range_clear = '0;
-    o_range_clear[cls] = burst_done && i_range_valid[cls]
-                         && (cur_to_hi[BLK_W-1]
-                             || ((cur_to_hi == '0) && (info.stop >= i_range_end[cls])));
-  end
 
   always_comb begin
     o_hbm_err = '0;

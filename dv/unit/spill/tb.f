@@ -11,7 +11,11 @@ rtl/spill/gtm_spill_seg.sv
 rtl/spill/gtm_spill_wr.sv
 rtl/spill/gtm_spill_rd.sv
 rtl/spill/gtm_spill_trk.sv
+rtl/spill/gtm_spill_unpack_check.sv
 rtl/spill/gtm_spill_unpack.sv
+rtl/spill/gtm_spill_hand.sv
+rtl/spill/gtm_spill_w1.sv
+rtl/spill/gtm_spill_ret.sv
 rtl/spill/gtm_spill.sv
 dv/bfm/gtm_hbm_slave.sv
 dv/unit/spill/tb_spill_pool.sv
