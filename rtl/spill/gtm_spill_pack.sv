@@ -531,8 +531,13 @@ module gtm_spill_pack
           map_r[cls]      <= '0;
           prev_map_r[cls] <= map_incl;
           dirty_r[cls]    <= crosses;
+          // A record that ends on the last lane of a segment leaves no next
+          // segment. The finished one is kept in wseg_r then, because the
+          // next segment taken is linked from it.
           if (blk_next[BLK_IN_SEG_W-1:0] == '0) begin
-            wseg_r[cls]       <= nseg_r[cls];
+            if (nseg_valid_r[cls]) begin
+              wseg_r[cls] <= nseg_r[cls];
+            end
             cur_seg_r[cls]    <= nseg_valid_r[cls];
             nseg_valid_r[cls] <= 1'b0;
           end

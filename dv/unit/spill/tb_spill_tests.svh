@@ -421,6 +421,40 @@
     finish_test();
   endtask
 
+  // Class 0 fills its first segment to the last lane of block 255, and its
+  // next record takes a segment a while later. Class 1 holds segment 0, so
+  // the successor link of class 0 must come from segment 1.
+  task automatic test_seg_exact_fit();
+    start();
+    entry_mode[0] = 1;
+    entry_mode[1] = 1;
+    hold_ring(0);
+    hold_ring(1);
+    push_frame(1, 1000);
+    wait_sent();
+    wait_cycles(200);
+
+    // 6 x 1,153 + 1,018 = 7,936 record lanes
+    for (int i = 0; i < 6; i++) begin
+      push_frame(0, MAX_FRAME_BYTES);
+    end
+    push_frame(0, 8136);
+    wait_sent();
+    wait_cycles(2000);
+    if (seg_of_class[0].size() != 1) begin
+      fail($sformatf("7,936 record lanes of class 0 written to %0d segments", seg_of_class[0].size()));
+    end
+
+    push_frame(0, 1000);
+    push_frame(0, 1000);
+    push_frame(1, 1000);
+    wait_sent();
+    wait_for_flush();
+    release_ring(0);
+    release_ring(1);
+    finish_test();
+  endtask
+
   // ERROR TESTS
   task automatic expect_error_outcome(input int flagged, input int lost, input longint lost_bytes, input int rd_errors);
     if (ev_rd_err != rd_errors) begin
@@ -800,6 +834,7 @@
       "handover_9212":      test_handover(9212, 9212, 300, 1'b0);
       "handover_reentry":   test_handover(60, 9212, 600, 1'b1);
       "seg_exhaust":        test_seg_exhaust();
+      "seg_exact_fit":      test_seg_exact_fit();
       "rd_slverr_intact":   test_rd_slverr_intact();
       "rd_slverr_garbage":  test_rd_slverr_garbage();
       "wr_err_stale":       test_wr_err_stale();
