@@ -331,12 +331,12 @@ Tests in make test-top
    * - ``deep_r5_reserve_seed101``
      - ``deep_r5_reserve`` on seed 101, which gives a different interleaving
        of the class 5 starts, the releases and the refill reads
-     - R5; a known failure (a frame delivered flagged and frames lost)
+     - R5, and a record ending on the last lane of a segment (it found the
+       packer's stale segment link)
    * - ``deep_r5_race_seed201``
      - ``deep_r5_race`` on seed 201 with 150 class 5 jumbo frames
        (``+R5_JUMBOS=150``)
-     - R5; a known failure (class 0 frames out of order, a frame delivered
-       flagged and frames lost)
+     - R5; a known failure (the seed does not reach the race case)
    * - ``deep_reads_max``
      - HBM latency of 1.3 us on reads and writes. Class 0 is paused locally
        with ``SPILL_CELLS`` 400 and ``REFILL_CELLS`` 300 while 200 frames of

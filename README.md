@@ -70,18 +70,24 @@ The test command, run by CI from a clean clone:
 make lint elab formal && make -j 8 test && make coverage
 ```
 
-`.ci/run` runs these steps one by one and prints the wall time of each. Beside
-the test builds it runs the planted faults of every unit whose own tests all
-pass (`make JOBS=2 mutants MUTANT_UNITS="cell regs adm sched"`).
+`.ci/run` installs ccache with apt and scapy from PyPI, runs lint and elab,
+then builds every bench (`make -j 8 benches`) while `make formal` runs beside
+it in its own folder. It then runs `make -j 8 test` and `make coverage`, and
+beside them, at a lower priority, the planted faults of every unit whose own
+tests all pass (`make JOBS=2 MUTANT_JOBS=4 mutants MUTANT_UNITS="cell regs adm
+sched pfc spill"`). Bench C++ goes through ccache with the cache in the build
+folder, so a fault's copy recompiles only the files its fault changes. It
+prints the wall time of each step.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole block, the C header against the register tables, and the RTL against `verible-verilog-format` |
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, the `gtm_regs` counter store and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
+| `make benches` | builds every bench without running a test |
+| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, `gtm_regs` and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
 | `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator, one writer per class and append progress in the cell pool, one writer per tail across a pool B hand-over) and bounded checks (cell conservation, read order across a hand-over) |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% or when a test that is not a known failure left no data |
-| `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target |
+| `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target. Outcomes go to `build/mutants/results.tsv`, and `scripts/mutants.py record` copies them into the table with their commit |
 | `make test-top-long` | long top-level runs (100 km span, full-length refresh, 200,000-cycle hand-over windows), not in CI |
 | `make model` | Murphi models of the spill ordering protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and timing at 400 MHz with the OpenROAD flow (not in CI); `SYN_TOP` picks a unit |
@@ -89,7 +95,7 @@ pass (`make JOBS=2 mutants MUTANT_UNITS="cell regs adm sched"`).
 | `make gate` | the synthesized netlist in Icarus from unknown state (not in CI) |
 
 The EDA tools (Verilator 5.052, slang, Yosys, SymbiYosys, Icarus, the OpenROAD
-flow) come with the build machine. `.ci/run` installs scapy from PyPI.
+flow) come with the build machine.
 
 ## Measured results
 
@@ -117,10 +123,11 @@ quoted as written.
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
-| Spill ordering rule, FIFOs, cell allocator, one writer per class and append within 24 cycles of EOF in the cell pool | proved (k-induction, PDR), with the hand-over inputs of the cell pool tied off | `make formal` |
-| One writer per tail with the join across a pool B hand-over | proved (k-induction, k = 2), assuming room in the append FIFO | `make formal`, `cell_handover_writer` |
-| Read order, read at most once and hidden side run across a pool B hand-over | bounded, depth 9 (the first correct side-frame read is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
-| Cell conservation at four cells per class | bounded, depth 6 (counts alone depth 8); reachable diameter at least 256 cycles, so not proved | `make formal` |
+| Spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class in the cell pool | proved (k-induction, PDR) | `make formal` |
+| Append within 24 cycles of EOF or join, and room in the append FIFO | proved (k-induction, k = 1), with joins and ingress epochs free | `make formal`, `cell_cell_progress` |
+| One writer per tail with the join across a pool B hand-over | proved (k-induction, k = 2) | `make formal`, `cell_handover_writer` |
+| Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
+| Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,788 of 2,809), 98.0% branches (1,128 of 1,151), 31 of 32 cover points hit, over 199 test runs | `make test` then `make coverage` |
 | Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
@@ -147,7 +154,14 @@ run gave 971,024 cells and -119.2 ps.
 | `u_spill` | 270,158 | 42,781 | 28 | 62,766.0 | +357.6 | 44 |
 | whole `gtm_top` | 766,318 | 119,037 | 163 | 337,543.1 | +357.6 | 44 |
 
-No unit has passed `make pnr` yet (see the known issues).
+Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
+400 MHz). `gtm_adm` was laid out from the RTL before the admission reserve
+change, which leaves the `DEEP 0` variant unchanged. No unit passes
+`syn/pnr_check.py` yet (see the known issues).
+
+| Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC (final check / router) | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|
+| `gtm_adm`, `DEEP 0` | 19,721 | 0 | 2,758.8 | 45.5% | +504.7 / +1,343.0 | +59.8 / +28.6 | 185 / 0 | 0 |
 
 ## Known issues
 
