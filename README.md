@@ -75,7 +75,7 @@ then builds every bench (`make -j 8 benches`) while `make formal` runs beside
 it in its own folder. It then runs `make -j 8 test` and `make coverage`, and
 beside them, at a lower priority, the planted faults of every unit whose own
 tests all pass (`make JOBS=2 MUTANT_JOBS=4 mutants MUTANT_UNITS="cell regs adm
-sched pfc spill"`). Bench C++ goes through ccache with the cache in the build
+sched spill"`). Bench C++ goes through ccache with the cache in the build
 folder, so a fault's copy recompiles only the files its fault changes. It
 prints the wall time of each step.
 
@@ -85,7 +85,7 @@ prints the wall time of each step.
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make benches` | builds every bench without running a test |
 | `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, `gtm_regs` and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
-| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator, one writer per class and append progress in the cell pool, one writer per tail across a pool B hand-over) and bounded checks (cell conservation, read order across a hand-over) |
+| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class and append progress with joins in the cell pool, one writer per tail across a pool B hand-over) and bounded checks (cell conservation with and without hand-overs, read order and list position across a hand-over); any result other than a pass, including a time-out of 1,800 s, fails |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% or when a test that is not a known failure left no data |
 | `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target. Outcomes go to `build/mutants/results.tsv`, and `scripts/mutants.py record` copies them into the table with their commit |
 | `make test-top-long` | long top-level runs (100 km span, full-length refresh, 200,000-cycle hand-over windows), not in CI |
@@ -113,14 +113,19 @@ quoted as written.
 | Exit from spill mode under steady 60% load after one pause (60, 65, 300, 1,500 and 9,212-byte frames) | the class leaves spill mode 26,449, 27,495, 27,196, 27,283 and 27,338 cycles after the pause; in the next 200,000 cycles 512, 3,584, 768, 512 and 1,536 bytes go to HBM (target 0, missed) and the spill clock is enabled in 0.41, 0.80, 0.37, 0.37 and 0.47% of cycles | `make test`, top `handover_exit_*` |
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*` (`r11_refresh_100` on this revision, the others on the RTL before the epoch-boundary and guarantee changes) |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km`, on the RTL before this revision's admission, packer and file-split changes |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*` (`r11_refresh_100` on the RTL before this revision's admission, packer and file-split changes, the others on earlier RTL) |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
 | Pool B reservations (R5, S2) at `RESERVE_CELLS` 314 | 20 class-5 starts with refill reads outstanding, least `o_avail_cells` 230; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 1, never below zero; 150 of 150 frames of the released class in 16,000 cycles with 10 cells free | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
+| Reserve kept with spilling disabled (review M3) | at 300 free cells with class 2 spilling and `SPILL_CTRL.enable` clear, a class 3 jumbo frame is dropped as an overrun and no hand-over is taken below the reserve | `make test`, adm `s2l_reserve_off` |
+| Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101`, which lost 90 frames before the packer fix, passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
 | Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
 | Ring area locked until the join (review N3) | `HBM_BASE_LO` refused with PSLVERR while the spill bits read 0 and `SPILL_MODE.clk_en` 1, taken once the unit is idle | `make test`, top `reg_hbm_clk_en` |
+| `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to 2 written, writes of 2 and 3 refused with PSLVERR and the register left at 1,024, a write of 4 taken | `make test`, top `reg_seg_held` |
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
+| Many entries and exits, re-entry during a hand-over | 32 entries and exits, 25 hand-overs and joins on four classes with order and exactly-once on every frame; 58 hand-overs, 24 within 8 cycles of an entry; re-entry before the join in 4 of 4 rounds | `make test`, top `handover_churn`, `handover_after_entry`, spill `handover_reentry` |
+| 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
 | Spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class in the cell pool | proved (k-induction, PDR) | `make formal` |
@@ -129,30 +134,32 @@ quoted as written.
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,788 of 2,809), 98.0% branches (1,128 of 1,151), 31 of 32 cover points hit, over 199 test runs | `make test` then `make coverage` |
+| Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,803 of 2,824), 98.0% branches (1,140 of 1,163), 32 of 32 cover points hit, over 217 test runs | `make test` then `make coverage` |
 | Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
-| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on this revision's netlist, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
-| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +357.6 ps (layout not passed) | `make synth` (table below) |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of this revision before the packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +266.3 ps (layout not passed) | `make synth` (table below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
-this revision's RTL, timed at the slow corner at 400 MHz on data pins with
-input and output delays on every port. The whole block meets 400 MHz with
-+357.6 ps of worst setup slack, in `gtm_spill` (refill issue to the unit's own
-reservation count, 44 levels). Before the counter and spill rework the same
-run gave 971,024 cells and -119.2 ps.
+this revision's RTL before the packer fix (one register enable in
+`gtm_spill_pack`), timed at the slow corner at 400 MHz on data pins with input
+and output delays on every port. The whole block meets 400 MHz with +266.3 ps
+of worst setup slack, in `gtm_spill` (refill read state to the segment free
+list's read row, 48 levels). The previous revision gave 766,318 cells and
++357.6 ps, before the pool and spill files were split into submodules, which
+hierarchical synthesis keeps as modules of their own.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_adm_l2s` | 21,766 | 2,979 | 0 | 3,012.2 | +1,391.2 | 21 |
-| `u_adm_s2l` | 27,838 | 3,455 | 0 | 3,780.1 | +998.2 | 30 |
-| `u_pfc` | 35,544 | 5,918 | 0 | 4,898.4 | +1,347.4 | 22 |
-| `u_pool_a` | 137,157 | 20,252 | 66 | 121,647.7 | +745.6 | 37 |
-| `u_pool_b` | 146,994 | 21,516 | 66 | 122,866.5 | +625.0 | 41 |
-| `u_regs` | 29,152 | 4,806 | 3 | 5,025.2 | +761.7 | 27 |
-| `u_sched_local` | 48,727 | 8,650 | 0 | 6,755.6 | +1,274.1 | 25 |
-| `u_sched_span` | 48,727 | 8,650 | 0 | 6,755.6 | +1,274.5 | 25 |
-| `u_spill` | 270,158 | 42,781 | 28 | 62,766.0 | +357.6 | 44 |
-| whole `gtm_top` | 766,318 | 119,037 | 163 | 337,543.1 | +357.6 | 44 |
+| `u_adm_l2s` | 21,146 | 2,979 | 0 | 2,941.9 | +1,335.0 | 22 |
+| `u_adm_s2l` | 27,490 | 3,455 | 0 | 3,747.5 | +1,167.6 | 28 |
+| `u_pfc` | 35,788 | 5,918 | 0 | 4,921.8 | +1,290.7 | 24 |
+| `u_pool_a` | 140,888 | 20,386 | 66 | 122,044.8 | +815.9 | 31 |
+| `u_pool_b` | 150,022 | 21,628 | 66 | 123,232.9 | +638.8 | 35 |
+| `u_regs` | 28,928 | 4,806 | 3 | 5,003.4 | +734.0 | 26 |
+| `u_sched_local` | 48,897 | 8,650 | 0 | 6,777.3 | +1,274.8 | 25 |
+| `u_sched_span` | 48,897 | 8,650 | 0 | 6,777.3 | +1,274.8 | 25 |
+| `u_spill` | 271,643 | 42,817 | 28 | 62,879.0 | +266.3 | 48 |
+| whole `gtm_top` | 773,954 | 119,319 | 163 | 338,361.9 | +266.3 | 48 |
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
 400 MHz). `gtm_adm` was laid out from the RTL before the admission reserve
@@ -178,77 +185,99 @@ weakness found by probing or reasoning.
 - In the 50,000 cycles after an exit the spill clock is enabled in 1.4 to 3.1%
   of cycles (target under 1%), a fixed tail of about 700 to 1,600 cycles while
   the older frames drain, so `handover_60` to `handover_mix` fail. Over
-  200,000 cycles the figure is 0.35 to 0.80%.
-- `handover_after_entry`, `handover_join_before_append` and `handover_churn`
-  reach fewer hand-overs than they ask for. The admission and pool B side
-  refused no hand-over the rules allow. The stimulus keeps the ring far behind
-  (`REFILL_CELLS` 160 at 90% load, long local pauses), so the tests need new
-  stimulus. The spill bench's `handover_reentry` likewise reaches no entry
-  before a join, so a re-entry during a hand-over has no directed test.
-- `RESERVE_CELLS` refuses values below 314, because admission and the spill
-  unit both claim pool B cells against an `o_avail_cells` up to 8 cycles old.
-  The floor covers those claims, not a class's unused refill guarantee.
-  `deep_r5_full` passes with a least `o_avail_cells` of 1 and `deep_r5_race`
-  reaches its case in 3 starts, each on one seed, so the margins are small.
-  Admission does not test `RESERVE_CELLS` while `SPILL_CTRL.enable` is clear
-  and a class is still spilling.
+  200,000 cycles the figure was 0.35 to 0.80% on earlier RTL.
+- `handover_join_before_append` never reaches its case: in 22 threshold rounds
+  class 2 makes 64 entries, hand-overs and joins, but no join comes while a
+  writer-1 frame of the class has its EOF and not yet its append. The join
+  request waits for the spill unit's last append, so the case may be
+  unreachable by design. `handover_churn` (32 entries and exits, 25
+  hand-overs and joins on four classes) and `handover_after_entry` (58
+  hand-overs, 24 of them within 8 cycles of an entry) reach their cases.
+- `deep_r5_race_seed201` fails because the seed never reaches the race case
+  (the nearest class 5 start with refill reads outstanding is at 333 cells
+  against a floor of 314). Before the packer fix it also lost and reordered
+  frames: when a record ended on the last lane of a segment and the class's
+  next record came later, the next segment was linked from a stale segment
+  index, so refill of two classes followed the wrong segment. That fault dates
+  from the first spill unit and was found only by these extra seeds, so the
+  deep path's segment handling has had less random stimulus than its other
+  parts.
+- Pool B reservations: `RESERVE_CELLS` refuses values below 314, because
+  admission and the spill unit both claim pool B cells against an
+  `o_avail_cells` up to 8 cycles old. Admission now keeps the reserve while any
+  class spills or waits for its join, also with `SPILL_CTRL.enable` clear (row
+  M3, adm `s2l_reserve_off`). Found by reasoning and not yet fixed: a ring's
+  first data can claim a 152-cell refill guarantee from the free cells that
+  admission and a drain-through frame claim in the same window, which could
+  take `o_avail_cells` below zero (up to 133 cells at the floor). On 12 more
+  seeds each, the least `o_avail_cells` was 1 on every `deep_r5_full` seed and
+  1 to 100 in `deep_r5_race`, never below zero, and `deep_r5_race` reached its
+  case on 7 of 12 seeds.
 - A class's refill guarantee is capped by the free cells beyond one maximum
   frame when its ring first takes data (row M2), so a class that starts to
   spill with fewer than about 300 free cells gets a reduced guarantee.
-- A `SEG_COUNT` write below a segment that an idle class still holds is not
-  refused (row N3).
-- Layout: `make pnr` has not passed on any unit. On `gtm_pfc`, hold repair
-  after clock tree synthesis now places 10,914 platform hold buffers (+24% cell
-  area) and no setup or hold path fails after global routing, but detailed
-  routing was stopped unfinished at 60% of its first iteration for lack of
-  memory on the shared machine. `gtm_adm` (`DEEP 0`) detailed routing was
-  killed for lack of memory, and `gtm_sched`, `gtm_regs` and `gtm_adm`
-  (`DEEP 1`) were not laid out. Port delays count from the clock port, so
-  every input loses the clock-tree insertion delay (about 300 ps at WC) to
-  hold. The final-layout DRC check finds markers the router does not report (8
-  against 0 on a trial of `gtm_pfc_quanta`), and `syn/pnr_check.py` fails on
-  them.
-- Area: the whole block is 766,318 cells beside 163 macros. The
-  free-cell allocators (about 15,000 cells each, four of them) stay in flops,
-  because each bank takes one allocation and two releases a cycle, and the
-  scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
-  they are read in the cycle they are addressed. The counter store uses 283
-  clock gates.
-- `gtm_cell.sv` (about 900 lines of logic), `gtm_spill.sv` (about 780) and
-  `gtm_spill_unpack.sv` (about 610) are past the 600-line split guideline.
-- Formal: cell conservation is only bounded (depth 6, counts depth 8).
-  Induction stops on the allocator search-timing invariant, the per-cell list
-  membership invariant would follow, and the reachable diameter is at least
-  256 cycles. Hand-over read order is bounded at depth 9, and exactly-once is
-  shown only as at most once with X read before any later Y. The hand-over
-  writer proof assumes room in the append FIFO, which is proved only without
-  joins. The RTL's own `FORMAL` assertions are never proved, because
-  `read_slang` defines `SYNTHESIS`. The progress proof took 881 s of its 900 s
-  limit on a loaded machine.
-- Planted faults: the ten top-level rows (M01, M04, M06, M10, M14, M15, M19,
-  M25, M26, M30) were not run on this revision, because each needs its own
-  top-level build, and M10 and M19 have never been run on a plain copy. M07 is
-  waived with a reason and no equivalence proof. The spill rows are all caught
-  but stay out of CI while the spill bench has a known failure. Nine kills come
-  from assertions inside the RTL.
-- No test reaches the cover point `cp_reads_max` (a class at its largest
-  number of refill reads in flight); `make coverage` lists it as missed and
-  does not fail on it.
-- CI takes about 50 minutes on this machine (lint 12 s, elab 29 s, formal
-  199 s, test 1,517 s, coverage 1 s, then the planted faults, whose `gtm_sched`
-  row needs its own top-level build), above the half-hour aim. Most of the
-  test step is one file of the top bench, whose test tasks Verilator inlines
-  into functions of over 100,000 lines.
-- `line_rate_100km` passes but never reaches XOFF, so it does not exercise
-  headroom. Of the long runs, `lossless_100km`, `lossless_mix_100km`,
-  `r11_refresh_100`, `line_rate`, `line_rate_100km` and `deep_r1_eight_100km`
-  ran on this revision and pass. `r11_refresh_25`, `r11_refresh_50` and the
-  200,000-cycle hand-over runs ran on the RTL before the epoch-boundary and
-  guarantee changes.
-- The counter tests preset counters through the counter store's internal
-  arrays (`mem` and its checking copy), and the top-level checkers read a few
-  internal nets of `gtm_top` (status, events, spill clock enable, pool B
-  ports) for per-cycle checks.
+- With `SEG_COUNT` 1 a ring that fills its only segment can never release it
+  (found by reasoning, not tested).
+- Layout: no unit passes `make pnr`. `gtm_adm` (`DEEP 0`) routes with every net
+  routed, no violation left by the router and positive setup and hold slack at
+  both corners, but the final-layout DRC check finds 185 markers (127
+  end-of-line keep-out, 32 metal spacing, 16 end-of-line spacing, 9 corner
+  spacing, 1 minimum width), so `syn/pnr_check.py` fails. On `gtm_pfc` hold
+  repair after clock tree synthesis places 10,914 platform hold buffers (+24%
+  cell area) and no path fails after global routing, but detailed routing was
+  stopped for lack of memory on the shared machine. `gtm_sched`, `gtm_regs`,
+  `gtm_adm` (`DEEP 1`), `gtm_cell` and `gtm_spill` were not laid out. Port
+  delays count from the clock port, so every input loses the clock-tree
+  insertion delay (about 300 ps at WC) to hold.
+- Area: the whole block is 773,954 cells beside 163 macros. The free-cell
+  allocators (about 15,000 cells each, four of them) stay in flops, because
+  each bank takes one allocation and two releases a cycle, and the scheduler
+  transmit FIFOs (about 46,000 cells each) stay in flops because they are read
+  in the cycle they are addressed. The block has 284 clock gates, 283 of them
+  in the counter store.
+- Formal: cell conservation is only bounded (depth 7, counts depth 8, with
+  hand-overs depth 8). k-induction stops where the reader issues a cell of a
+  class whose count is zero. The per-cell list invariant and the allocator
+  timing invariant are not written, and no RTL parameter shortens the
+  reachable diameter of at least 256 cycles. Hand-over order is bounded at
+  depth 10, and exactly-once does not show that the last frame written is
+  ever read, because the reader is a free input. The RTL's own `FORMAL`
+  assertions are proved in `gtm_cell_alloc`, bounded in `gtm_cell`, its banks
+  and scrap record, and removed in tasks with cut points. `cell_handover_order`
+  takes about 13 minutes beside the bench builds.
+- Planted faults: CI runs the rows of `gtm_cell`, `gtm_regs`, `gtm_adm`,
+  `gtm_sched` and `gtm_spill`. The nine `gtm_pfc` rows stay out of CI because
+  each needs a full build of the top bench (the compiler cache misses on
+  almost every file of a fault's copy), PFC_STATUS. M07 is waived with a
+  reason and no equivalence proof. Ten kills come from assertions inside the
+  RTL.
+- CI is above the half-hour aim. On a clean clone with an empty HOME, on this
+  machine with a synthesis run beside it, the steps took lint 10 s, elab 26 s,
+  the bench builds 1,031 s with formal (657 s) beside them, test 142 s and
+  coverage 2 s. The planted faults run after the builds, and `gtm_sched`'s row
+  rebuilds the whole top bench, so the whole run is about 45 minutes. The
+  spill bench's test dispatch is one C++ function of about 87,000 lines, which
+  makes its build the longest after the top bench.
+- Of the long runs, `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`,
+  `line_rate`, `line_rate_100km` and `deep_r1_eight_100km` ran on the RTL
+  before this revision's admission, packer and file-split changes, and
+  `r11_refresh_25`, `r11_refresh_50` and the 200,000-cycle hand-over runs on
+  earlier RTL still. `line_rate_100km` passes but never reaches XOFF, so it
+  does not exercise headroom.
+- The counter tests at the top and in the `gtm_regs` bench preset counters
+  through the counter register file's simulation model, and the `gtm_regs`
+  bench places some cases by reading the store's sweep position and fold
+  stages. The top-level checkers read a few internal nets of `gtm_top`
+  (status, events, spill clock enable, pool B ports) for per-cycle checks. The
+  `gtm_regs` bench never drives `PENABLE` high with `PSEL` low and never sets
+  the segment count that bounds `SEG_COUNT` writes (top `reg_seg_held` does).
+- Verilator reports a bit-level combinational loop (UNOPTFLAT) through the
+  record-start search of `gtm_spill_unpack_check`, which only slows
+  simulation; `make elab` finds no loop.
+- In hierarchical synthesis the pool's `gtm_cell_write` and `gtm_cell_join`
+  stay modules of their own. Pool B alone gives 148,763 cells against 146,630
+  before the split and +545.4 ps against +593.0 ps worst slack (`make synth
+  SYN_TOP=gtm_cell`).
 - `HBM_LOST_FRAMES` counts runs of lost records, not frames, because the
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
@@ -256,7 +285,3 @@ weakness found by probing or reasoning.
 - With one class refilling alone and the minimum refill target of 152 cells,
   refill runs at about 77 Gb/s, so a class catches up slowly after a pause and
   may not reach the hand-over under sustained load (row N8).
-- With `SEG_COUNT` 1 a ring that fills its only segment can never release it
-  (found by reasoning, not tested).
-- The effect of an unaligned APB address is not specified.
-- The `gtm_regs` counter store bench was written by the unit's designer.
