@@ -75,7 +75,7 @@ then builds every bench (`make -j 8 benches`) while `make formal` runs beside
 it in its own folder. It then runs `make -j 8 test` and `make coverage`, and
 beside them, at a lower priority, the planted faults of every unit whose own
 tests all pass (`make JOBS=2 MUTANT_JOBS=4 mutants MUTANT_UNITS="cell regs adm
-sched spill"`). Bench C++ goes through ccache with the cache in the build
+sched pfc spill"`). Bench C++ goes through ccache with the cache in the build
 folder, so a fault's copy recompiles only the files its fault changes. It
 prints the wall time of each step.
 
@@ -135,7 +135,7 @@ quoted as written.
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,803 of 2,824), 98.0% branches (1,140 of 1,163), 32 of 32 cover points hit, over 217 test runs | `make test` then `make coverage` |
-| Planted faults | the 19 unit-bench rows caught and M07 waived, on the RTL before the last spill changes and the formatting; the 10 top-level rows of `gtm_pfc` and `gtm_sched` not run on it | `make mutants` |
+| Planted faults | 29 of 29 rows caught (15 by RTL assertions, 12 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of this revision before the packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +266.3 ps (layout not passed) | `make synth` (table below) |
 
@@ -245,18 +245,15 @@ weakness found by probing or reasoning.
   assertions are proved in `gtm_cell_alloc`, bounded in `gtm_cell`, its banks
   and scrap record, and removed in tasks with cut points. `cell_handover_order`
   takes about 13 minutes beside the bench builds.
-- Planted faults: CI runs the rows of `gtm_cell`, `gtm_regs`, `gtm_adm`,
-  `gtm_sched` and `gtm_spill`. The nine `gtm_pfc` rows stay out of CI because
-  each needs a full build of the top bench (the compiler cache misses on
-  almost every file of a fault's copy), PFC_STATUS. M07 is waived with a
-  reason and no equivalence proof. Ten kills come from assertions inside the
-  RTL.
-- CI is above the half-hour aim. On a clean clone with an empty HOME, on this
-  machine with a synthesis run beside it, the steps took lint 10 s, elab 26 s,
-  the bench builds 1,031 s with formal (657 s) beside them, test 142 s and
-  coverage 2 s. The planted faults run after the builds, and `gtm_sched`'s row
-  rebuilds the whole top bench, so the whole run is about 45 minutes. The
-  spill bench's test dispatch is one C++ function of about 87,000 lines, which
+- Planted faults: M07 is waived with a reason and no equivalence proof. Of
+  the 29 caught rows, 15 are caught by assertions inside the RTL rather than by
+  a test's own check. The first fault copies of the top bench miss the
+  compiler cache on almost every file, so each of them takes a full build.
+- CI is above the half-hour aim: .ci/run on a clean clone with an empty HOME
+  took 50 min 18 s on this machine, with a synthesis run beside it for part
+  of the time (lint 10 s, elab 26 s, bench builds 1,031 s with formal's 657 s
+  beside them, test 142 s, coverage 2 s, planted faults 1,944 s). The spill
+  bench's test dispatch is one C++ function of about 87,000 lines, which
   makes its build the longest after the top bench.
 - Of the long runs, `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`,
   `line_rate`, `line_rate_100km` and `deep_r1_eight_100km` ran on the RTL
