@@ -422,3 +422,31 @@ bench's ``tests.txt``.
      - The hand-over bound now lists both exceptions and the ``REFILL_CELLS``
        condition
      - Not a test matter
+   * - M3
+     - Found after the review. ``SPILL_CTRL.enable`` is cleared while class 2
+       still spills, and pool B shows 300 cells free less reservations. With
+       ``enable`` clear ``adm_s2l`` tested only one maximum frame, so it
+       started a class 3 jumbo frame in pool B while the spill unit, not yet
+       seeing it, could claim its 169 cells for drain-through and refill. Pool
+       B's free cells fall 13 below its reservations
+     - high
+     - While a class's spill bit is set or its hand-over has not joined,
+       ``adm_s2l`` sends a frame to pool B, or hands a class over, only with
+       ``RESERVE_CELLS`` free. With ``enable`` clear such a frame cannot spill
+       and is dropped, as an overrun if it is lossless
+     - Adm bench ``s2l_reserve_off``
+   * - M4
+     - Found by reasoning after the review. ``RESERVE_CELLS`` is 314 and
+       ``o_avail_cells`` 315. Class 1's ring first takes data and claims a
+       152-cell guarantee (the cap of row M2 allowed 167), leaving 163 in the
+       spill unit's view. ``adm_s2l``, which sees the claim only some cycles
+       later, starts a class 5 jumbo frame in pool B (144 cells), and the
+       spill unit, which does not see that frame yet, drains a 144-cell frame
+       of a class in hand-over through and issues one refill read. Pool B's
+       ``o_avail_cells`` reaches 315 − 152 − 144 − 144 − 8 = −133. The
+       ``RESERVE_CELLS`` floor covers the two writers' claims in that window
+       but not a guarantee claim
+     - high
+     - Open. Taking a guarantee only from the free cells beyond
+       ``RESERVE_CELLS`` would leave the floor to the claims in flight
+     - Not reached in simulation

@@ -76,8 +76,8 @@ it in its own folder. It then runs `make -j 8 test` and `make coverage`, and
 beside them, at a lower priority, the planted faults of every unit whose own
 tests all pass (`make JOBS=2 MUTANT_JOBS=4 mutants MUTANT_UNITS="cell regs adm
 sched pfc spill"`). Bench C++ goes through ccache with the cache in the build
-folder, so a fault's copy recompiles only the files its fault changes. It
-prints the wall time of each step.
+folder, so a fault's copy can reuse the compiled files its fault leaves
+unchanged. It prints the wall time of each step.
 
 | Target | What it does |
 |---|---|
@@ -185,7 +185,7 @@ weakness found by probing or reasoning.
 - In the 50,000 cycles after an exit the spill clock is enabled in 1.4 to 3.1%
   of cycles (target under 1%), a fixed tail of about 700 to 1,600 cycles while
   the older frames drain, so `handover_60` to `handover_mix` fail. Over
-  200,000 cycles the figure was 0.35 to 0.80% on earlier RTL.
+  200,000 cycles the figure is 0.37 to 0.80% (`handover_exit_*`).
 - `handover_join_before_append` never reaches its case: in 22 threshold rounds
   class 2 makes 64 entries, hand-overs and joins, but no join comes while a
   writer-1 frame of the class has its EOF and not yet its append. The join
@@ -209,10 +209,10 @@ weakness found by probing or reasoning.
   M3, adm `s2l_reserve_off`). Found by reasoning and not yet fixed: a ring's
   first data can claim a 152-cell refill guarantee from the free cells that
   admission and a drain-through frame claim in the same window, which could
-  take `o_avail_cells` below zero (up to 133 cells at the floor). On 12 more
-  seeds each, the least `o_avail_cells` was 1 on every `deep_r5_full` seed and
-  1 to 100 in `deep_r5_race`, never below zero, and `deep_r5_race` reached its
-  case on 7 of 12 seeds.
+  take `o_avail_cells` below zero (up to 133 cells at the floor, row M4). On
+  12 more seeds each, before the packer fix, the least `o_avail_cells` was 1
+  on every `deep_r5_full` seed and 1 to 100 in `deep_r5_race`, never below
+  zero, and `deep_r5_race` reached its case on 7 of 12 seeds.
 - A class's refill guarantee is capped by the free cells beyond one maximum
   frame when its ring first takes data (row M2), so a class that starts to
   spill with fewer than about 300 free cells gets a reduced guarantee.
