@@ -274,7 +274,7 @@ weakness found by probing or reasoning.
 - In hierarchical synthesis the pool's `gtm_cell_write` and `gtm_cell_join`
   stay modules of their own. Pool B alone gives 148,763 cells against 146,630
   before the split and +545.4 ps against +593.0 ps worst slack (`make synth
-  SYN_TOP=gtm_cell`).
+  SYN_TOP=gtm_cell SYN_PARAMS="NUM_WRITERS 2" SYNTH_HIERARCHICAL=1`).
 - `HBM_LOST_FRAMES` counts runs of lost records, not frames, because the
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
