@@ -153,7 +153,7 @@ spill bit is set and this SOF does not hand the class over, or if the bit
 would be set by this SOF (see below). Otherwise it goes to pool B. ``adm_l2s`` always uses pool A.
 
 ``lossless`` and ``enable`` are used as they are in cycle ``t``.
-``spill_cells`` and ``reserve_cells`` are used as they were in cycle ``t-1``.
+``spill_cells``, ``refill_cells`` and ``reserve_cells`` are used as they were in cycle ``t-1``.
 
 Drop. The chosen path's room test and the class's threshold test
 ``U[c] >= T[c]`` (from the same snapshot as ``o_xoff`` in cycle ``t``) decide:
@@ -194,8 +194,10 @@ from cycle ``t+2``.
 
 Set. At a SOF of class ``c`` in cycle ``t`` that is not dropped, the bit is set
 when ``enable`` is set and either ``i_pool_class_cells[c]`` in cycle ``t-1`` is
-at least ``spill_cells[c]``, or ``i_pool_avail(t-2) - N - 1`` (as above) is
-below ``reserve_cells`` or below ``MAX_FRAME_CELLS``. The second limit sends a
+at least the entry level of ``c``, or ``i_pool_avail(t-2) - N - 1`` (as above) is
+below ``reserve_cells`` or below ``MAX_FRAME_CELLS``. The entry level is
+``spill_cells[c]``, or ``spill_cells[c] + HANDOVER_CELLS`` while the class's
+raised bit is set (see below). The second limit sends a
 frame to the staging rather than drop it when pool B cannot take it. The bit
 shows on ``o_spill_mode`` from cycle ``t+1``, and the frame's SOF beat leaves
 on ``o_spill_valid`` in cycle ``t+2``.
@@ -225,10 +227,40 @@ is cleared and the epoch toggled when all of these hold:
 
 The frame goes to pool B with the new epoch, and so do the later frames of
 the class until the bit is set again. ``o_spill_mode`` and ``o_spill_epoch``
-change in cycle ``t+1``. The set rule may fire again at the next SOF of the
-class, so entry and exit can follow each other at any frame boundary. Frames
+change in cycle ``t+1``. The set rule may fire again at any later SOF of the
+class, at the raised entry level, so entry and exit can still follow each
+other at any frame boundary. Frames
 of the class already steered to the staging are not affected. The spill unit
 and pool B keep them ahead of the new frames (see the deep path notes).
+
+Raised entry level. After a hand-over the older frames of the class drain
+from the ring into pool B through writer 1 while its new frames build the
+side run, and both count in ``i_pool_class_cells``. Under a steady load that
+the class's egress carries, the class's cells therefore rise after the
+hand-over by up to the ring's backlog and only then fall. With the entry
+level left at ``spill_cells[c]`` the class spills again on that rise. This is
+worst with 65-byte frames, which take two cells for an 80-byte record, so 64
+ring blocks become about 410 cells of pool B. ``adm_s2l`` therefore keeps one
+raised bit per class:
+
+- A hand-over of ``c`` in cycle ``t`` sets the bit from cycle ``t+1``.
+- The bit is cleared in cycle ``t`` when the hand-over has joined
+  (``i_pool_epoch[c]`` in cycle ``t-1`` equals the epoch of ``c``) and
+  ``i_pool_class_cells[c]`` in cycle ``t-1`` is below ``refill_cells[c]``
+  (used as it was in cycle ``t-1``). It is also cleared when the spill bit
+  of ``c`` is set again. A hand-over in the same cycle wins.
+- While the bit is set the entry level is ``spill_cells[c]`` plus
+  ``HANDOVER_CELLS`` (512 cells). A hand-over needs the ring near (less than
+  64 blocks behind), and one block completes at most 8 cells in pool B, so
+  512 cells cover what the ring can still add.
+
+Only the class-cells part of the set rule changes. The pool-low part, the
+room and reserve tests and the charges are as before, so the headroom
+accounting is unchanged. The order rule holds for any entry level, because
+the bit only changes whether the set rule fires at a SOF. A class whose load
+exceeds its egress still spills again, at the raised level, and then its bit
+is clear, so its next hand-over needs its cells below ``spill_cells[c]`` as
+before. The idle clear does not change the raised bit.
 
 Idle clear. In cycle ``t`` the bit of class ``c`` is also cleared, without a
 change of epoch, when all of these hold:
@@ -281,8 +313,8 @@ Outputs
 Reset
 ~~~~~
 
-Reset clears the counts, the outstanding ring charges, the XOFF, spill and
-epoch bits and any frame in progress. A beat after reset that does not start with a SOF is
+Reset clears the counts, the outstanding ring charges, the XOFF, spill,
+raised and epoch bits and any frame in progress. A beat after reset that does not start with a SOF is
 discarded. The reset must last at least 10 cycles, so that the sampled inputs,
 the headroom and the thresholds are valid when it ends. ``i_pool_avail``,
 ``i_pool_class_cells``, ``i_pool_epoch``, ``i_spill_caught`` and ``i_spill_room`` are sampled in reset too, so the

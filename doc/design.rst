@@ -226,8 +226,9 @@ Side runs and the join (pool B)
   counts do not yet show.
 
   The join of class ``c`` is taken in a cycle after ``i_join[c]`` in which
-  writer 0 writes no beat, one class a cycle (see the deep path notes for the
-  order and the bound). Writer 1 is refused the write port in that cycle. If
+  writer 0 writes no beat and no writer-1 frame of ``c`` waits in the append
+  FIFO (a per-class count), one class a cycle (see the deep path notes for
+  the order and the ordering notes for the bound). Writer 1 is refused the write port in that cycle. If
   the side run holds a frame, the join:
 
   - writes the link word of the main tail cell ``T`` alone (no data), with the

@@ -281,7 +281,10 @@ Findings
    - Fix, in the design notes: a writer holds its tail from the SOF beat to
      the EOF beat. The append FIFO keeps the order of EOF beats, so the later
      frame is still appended after the earlier one. Witness
-     ``pipe_lock_to_append``. Directed test ``handover_join_before_append``.
+     ``pipe_lock_to_append``. Pool B now also waits for that append before
+     it takes the join (see the join rule below), so the RTL no longer
+     reaches the case and only the model covers it. Directed test
+     ``handover_join_before_append``.
 
 7. The epoch boundary must be measured against the unit's own epoch.
 
@@ -308,6 +311,31 @@ Findings
      while drain-through keeps the exact condition, and passes. The bit only
      keeps the side run short, and the deep path notes set it while the ring
      is near.
+
+Join after the last older append
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pool B takes the join of class ``c`` only in a cycle in which no writer-1
+frame of ``c`` has had its EOF beat and is still waiting in the append FIFO.
+Without this test the join can come first. The spill unit raises the request
+two cycles after the EOF beat of the last older frame at the earliest, while
+the append of that frame waits until both banks have written its cells, and
+bank reads can hold those writes back. A cover run of the pool B hand-over
+harness without the test reached a join in the cycle of that append at step
+7. Order never
+depended on it, because the join entry enters the append FIFO behind the
+frame (finding 6), but the state left one more interleaving that no test
+reached.
+
+With the test, every older writer-1 frame of a class is appended before its
+join, which the hand-over proof shows (``a_join_after_append``). Writer 1
+starts no frame of a class between its join request and the join, so the
+class's count of waiting writer-1 frames only falls once the request is
+raised. A frame is appended at most 24 cycles after its EOF beat, the count
+shows the append one cycle later, and the round robin then takes the join
+within 24 cycles, so a join is taken at most 48 cycles after its request.
+The pipeline model still lets the join overtake the append, so it checks
+more interleavings than the RTL now has.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
