@@ -217,13 +217,23 @@ is cleared and the epoch toggled when all of these hold:
 
 - the spill bit of ``c`` is set;
 - ``i_spill_caught[c]`` in cycle ``t-1`` is set;
-- ``i_pool_epoch[c]`` in cycle ``t-1`` equals the epoch of ``c``, so the
-  previous hand-over of the class has joined;
+- ``i_pool_epoch`` in cycle ``t-1`` equals the epochs of all eight classes,
+  so every earlier hand-over, of ``c`` or of any other class, has joined;
 - the set rule above does not fire for this SOF, and
   ``i_pool_avail(t-2) - N - 1`` is at least ``reserve_cells`` also while
   ``enable`` is clear;
 - the pool room test passes with one cell more
-  (``i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS + 1``), for the join cell.
+  (``i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS + 1``), for the join cell;
+- ``i_pool_avail(t-2) - N - 1 >= reserve_cells + HANDOVER_CELLS + 1``, so
+  that pool B keeps its reserve after the rise described below.
+
+The last two conditions keep a hand-over from undoing itself. The older
+frames that a hand-over lets into pool B lower its free cells, and if they
+took pool B below ``reserve_cells`` the pool-low part of the set rule would
+send the class, and every other class, back to spill mode at their next SOF.
+With one hand-over waiting for its join at a time, two rises never count on
+the same free cells. A class that finds no room for its rise stays in spill
+mode until there is room or its traffic stops (idle clear).
 
 The frame goes to pool B with the new epoch, and so do the later frames of
 the class until the bit is set again. ``o_spill_mode`` and ``o_spill_epoch``
@@ -250,9 +260,24 @@ raised bit per class:
   (used as it was in cycle ``t-1``). It is also cleared when the spill bit
   of ``c`` is set again. A hand-over in the same cycle wins.
 - While the bit is set the entry level is ``spill_cells[c]`` plus
-  ``HANDOVER_CELLS`` (512 cells). A hand-over needs the ring near (less than
-  64 blocks behind), and one block completes at most 8 cells in pool B, so
-  512 cells cover what the ring can still add.
+  ``HANDOVER_CELLS`` (512 cells).
+
+The rise above ``spill_cells[c]`` is made of three parts. At the hand-over
+the class has fewer than ``spill_cells[c]`` cells, and its refill reads in
+flight can add up to ``max(0, REFILL + 8 - spill_cells[c])`` more, where
+``REFILL`` is the effective refill limit ``max(refill_cells[c], 152)``. The
+ring is near, less than 64 blocks of 31 record lanes behind, and records of
+65 to 72 bytes are the densest in pool B cells (two cells for ten lanes), so
+the ring adds at most ``0.2 x 31 x 64`` plus two cells, 399 cells. Older
+frames that are still in admission's pipeline or in staging add their own
+cells. With the register values of the reset state the level therefore
+holds while at most 56 older 65-byte frames of the class are still staged
+at the hand-over, and with ``refill_cells[c] = spill_cells[c] - 1`` while
+at most 53 are. A steady load that the egress carries keeps far
+fewer than that in staging, because the ring must be near for the
+hand-over. The level is a design margin, not a bound that holds for every
+traffic pattern. If the rise passes it, the class enters spill mode again
+and hands over later, as before this rule.
 
 Only the class-cells part of the set rule changes. The pool-low part, the
 room and reserve tests and the charges are as before, so the headroom
@@ -330,6 +355,7 @@ Invariants checked by assertions
 - A lossy frame is admitted only while its threshold test is clear.
 - A frame goes to pool B while ``enable`` is set or a class is live in the
   spill unit only when the reserve test passes.
+- A class whose raised bit is set is not in spill mode.
 - A spill bit rises only at a SOF of its class and falls only by a hand-over
   or the idle clear. A frame of a class whose bit is set never goes to the
   pool, and an epoch toggles only with a hand-over.

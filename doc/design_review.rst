@@ -6,7 +6,9 @@ in it, working concrete cases through it step by step. A second review of the
 plan added cases S1 to S6, the review of the spill exit by hand-over added H1
 to H10, and a review of the counter store (one register file with per-counter
 deltas and a fold pipeline) added C1 to C7. A review of the near rule (M1),
-the epoch boundary and the staged frames at the switch added N1 to N8. Each row gives the failing case,
+the epoch boundary and the staged frames at the switch added N1 to N8, and
+the review of the raised spill entry level and the join after the last
+writer-1 append added HR1 to HR3. Each row gives the failing case,
 its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
@@ -450,3 +452,47 @@ bench's ``tests.txt``.
      - Open. Taking a guarantee only from the free cells beyond
        ``RESERVE_CELLS`` would leave the floor to the claims in flight
      - Not reached in simulation
+   * - HR1
+     - Six lossless classes of 65-byte frames spill together and sit at their
+       480-cell refill limit, leaving pool B 1,200 cells free less
+       reservations. Classes 0, 1 and 2 hand over in turn, and each rise of
+       about 372 cells stays below its raised level. Pool B falls to 84
+       cells, below ``RESERVE_CELLS`` (432), so the pool-low part of the set
+       rule sends all three back to spill mode at their next SOF, and the
+       cycle repeats while the load lasts
+     - medium
+     - A hand-over also needs ``RESERVE_CELLS + HANDOVER_CELLS + 1`` free
+       cells less reservations, and every earlier hand-over of any class
+       joined, so one rise at a time is taken from free cells above the
+       reserve. A class that finds no room stays in spill mode
+     - Adm bench ``s2l_handover_room``, ``s2l_reserve_off``
+   * - HR2
+     - The derivation of ``HANDOVER_CELLS`` counted 64 ring blocks at 8
+       cells and left out refill reads in flight (up to
+       ``REFILL_CELLS + 8 - SPILL_CELLS`` cells) and older frames still in
+       staging, so it did not bound the rise. No failing load was found,
+       because the densest records (65 to 72 bytes) give at most 399 cells
+       for 64 blocks
+     - low
+     - The admission notes give the three parts of the rise, the margin
+       (56 staged 65-byte frames at the reset values, 53 with
+       ``REFILL_CELLS = SPILL_CELLS - 1``) and say that the level is a design
+       margin. A rise past it re-enters spill mode and hands over later
+     - Adm bench ``s2l_raised_level``; top ``handover_65``
+   * - HR3
+     - The join bound was given as 48 cycles in the ordering notes and as 24
+       in the deep path notes and row H8. The ordering notes put the join
+       request two cycles after the last older EOF beat, the deep path notes
+       one. The notes did not say that the round robin passes over a class
+       whose writer-1 frames wait for their append, without which class 7
+       could wait for seven other classes' appends
+     - low
+     - The ordering notes state the bound once, 48 cycles after
+       ``o_pb_join`` (24 for the last append, then 24 for the round robin),
+       say that it replaces the 24 cycles of the deep path notes and row H8,
+       and that a class with waiting writer-1 frames is passed over. The
+       request is described as following the EOF beat, without a count of
+       cycles. The deep path notes belong to the spill unit and are not
+       changed here
+     - Formal ``cell_handover_writer`` (``a_join_after_append``) and cover
+       ``c_join_held``

@@ -499,6 +499,10 @@ released unread. Other frames may be errored, including one open at a join.
        ``a_join_no_open``, ``a_join_once``
      - ``cell_handover_writer``, also asserted in ``cell_handover_order``
        and ``cell_handover_conserve``
+   * - Join after the append: no join of a class while a writer-1 frame of
+       that class has ended and is not yet appended
+     - ``a_join_after_append``
+     - ``cell_handover_writer``
 
 List order is counted in the harness. A good frame that ends on the main tail
 takes the next number of the main list at its EOF. A good side frame takes
@@ -526,7 +530,15 @@ epoch differs from the list epoch, that the spill unit's epoch equals the list
 epoch whenever admission's does, that the open writer-0 frame carries
 admission's epoch, and that the writer-1 frames of the class counted per epoch
 add up to those between SOF and ``o_wr1_append``, with an open one in the list
-epoch.
+epoch. For ``a_join_after_append`` the harness counts the watched class's
+writer-1 frames in the append FIFO from its pushes and pops, under the FIFO
+facts above, and ``a_wr1_wait`` says that pool B's own count of them, which
+gates the join, equals it. The cut of ``pend_done`` lets an append come in
+any cycle or wait for ever, so the proof does not rest on the 24-cycle append
+bound. The RTL carries the concurrent form in ``gtm_cell``, which reads the
+append FIFO's store itself rather than the count. The cover task reaches
+``c_join_held`` at step 4, a requested join held back by a waiting writer-1
+frame.
 
 The order task is a bounded check to depth 10, steps 0 to 9 (``smtbmc`` with
 bitwuzla), and carries only the watched class's traffic: the other classes
@@ -590,6 +602,11 @@ the row names another file.
      - ``cell_handover_order``
      - ``a_x_once`` fails at step 6. With ``a_x_once``, ``a_y_once`` and
        ``a_order`` removed, ``a_x_position`` fails at step 7.
+   * - The join does not wait for the class's writer-1 appends (count test
+       left out of ``join_ready``, in ``gtm_cell_join.sv``)
+     - ``cell_handover_writer``
+     - Induction fails on ``a_join_after_append``. As a bounded check to
+       depth 10 it fails at step 4.
 
 Bank allocator
 ^^^^^^^^^^^^^^

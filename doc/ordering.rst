@@ -318,9 +318,9 @@ Join after the last older append
 Pool B takes the join of class ``c`` only in a cycle in which no writer-1
 frame of ``c`` has had its EOF beat and is still waiting in the append FIFO.
 Without this test the join can come first. The spill unit raises the request
-two cycles after the EOF beat of the last older frame at the earliest, while
-the append of that frame waits until both banks have written its cells, and
-bank reads can hold those writes back. A cover run of the pool B hand-over
+once writer 1 has taken the EOF beat of the last older frame, while the
+append of that frame waits until both banks have written its cells, and bank
+reads can hold those writes back. A cover run of the pool B hand-over
 harness without the test reached a join in the cycle of that append at step
 7. Order never
 depended on it, because the join entry enters the append FIFO behind the
@@ -331,9 +331,17 @@ With the test, every older writer-1 frame of a class is appended before its
 join, which the hand-over proof shows (``a_join_after_append``). Writer 1
 starts no frame of a class between its join request and the join, so the
 class's count of waiting writer-1 frames only falls once the request is
-raised. A frame is appended at most 24 cycles after its EOF beat, the count
-shows the append one cycle later, and the round robin then takes the join
-within 24 cycles, so a join is taken at most 48 cycles after its request.
+raised. A class whose count is not zero is passed over by the round robin,
+as if it had no join pending, so it never holds up the joins of other
+classes.
+
+This changes the bound of the join. A frame is appended at most 24 cycles
+after its EOF beat (``QUEUE_DEPTH x (AGE_LIMIT + 1)`` of the cell pool), and
+that beat is taken before the request, so the count is zero at most 24
+cycles after ``o_pb_join``. From then the round robin takes the join within
+24 cycles, three for each of the eight classes, as before. A join is
+therefore taken at most 48 cycles after ``o_pb_join``. This figure replaces
+the 24 cycles given in the deep path notes and in review row H8.
 The pipeline model still lets the join overtake the append, so it checks
 more interleavings than the RTL now has.
 

@@ -51,6 +51,10 @@ module gtm_adm
   localparam int AVAIL_WIN = AVAIL_LAT + 2;
   localparam int WIN_CNT_W = $clog2(2 * AVAIL_WIN + 1);
   localparam int ROOM_W = AVAIL_W + 1;
+  // Entry level added after a hand-over, the most cells a near ring (64
+  // blocks of at most 8 cells each) can still add to pool B
+  localparam int HANDOVER_CELLS = 512;
+  localparam int LEVEL_W = CELL_CNT_W + 1;
 
   typedef enum logic [2:0] {
     TGT_NONE    = 3'd0,
@@ -68,11 +72,14 @@ module gtm_adm
   logic signed [     ROOM_W-1:0] avail_eff;
   logic                          pool_room_r;
   logic                          hand_room_r;
+  logic                          rise_room_r;  // room for a hand-over's rise above the reserve
   logic        [NUM_CLASSES-1:0] caught_r;
   logic        [NUM_CLASSES-1:0] pool_epoch_r;
   logic                          pool_low_r;
   logic                          spill_room_r;
   logic        [NUM_CLASSES-1:0] class_full_r;
+  logic        [NUM_CLASSES-1:0] class_over_r;  // at the raised entry level
+  logic        [NUM_CLASSES-1:0] class_low_r;  // below the refill level
 
   // These samples run in reset too, so they are valid when reset ends
   always_ff @(posedge i_clk) begin
@@ -82,6 +89,9 @@ module gtm_adm
     pool_epoch_r <= i_pool_epoch;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_full_r[c] <= (i_pool_class_cells[c] >= i_spill_cfg.spill_cells[c]);
+      class_over_r[c] <= (LEVEL_W'(i_pool_class_cells[c])
+                          >= LEVEL_W'(i_spill_cfg.spill_cells[c]) + LEVEL_W'(HANDOVER_CELLS));
+      class_low_r[c] <= (i_pool_class_cells[c] < i_spill_cfg.refill_cells[c]);
     end
   end
 
@@ -99,6 +109,9 @@ module gtm_adm
   always_ff @(posedge i_clk) begin
     pool_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS));
     hand_room_r <= (avail_eff >= ROOM_W'(MAX_FRAME_CELLS + 1));
+    rise_room_r <= (avail_eff >= $signed(
+        ROOM_W'(i_spill_cfg.reserve_cells) + ROOM_W'(HANDOVER_CELLS + 1)
+    ));
     pool_low_r <= (avail_eff < ROOM_W'(MAX_FRAME_CELLS)) || (avail_eff < $signed(
         ROOM_W'(i_spill_cfg.reserve_cells)
     ));
@@ -117,6 +130,9 @@ module gtm_adm
   logic      [NUM_CLASSES-1:0] epoch_r;
   logic      [NUM_CLASSES-1:0] epoch_nxt;
   logic      [NUM_CLASSES-1:0] hand;
+  logic      [NUM_CLASSES-1:0] raised_r;  // entry level raised after a hand-over
+  logic      [NUM_CLASSES-1:0] raised_nxt;
+  logic      [NUM_CLASSES-1:0] class_entry;
   logic                        hand_ok;
   logic                        set_fires;
   logic                        spill_live;
@@ -152,8 +168,10 @@ module gtm_adm
   assign in_eof   = i_in_valid && i_in_beat.eof && (in_sof || frame_open_r);
 
   // Path and drop decision at SOF
-  // A hand-over needs the previous one joined (pool epoch equal to ours) and
-  // room for the frame and its join cell.
+  // A hand-over needs every earlier hand-over joined (pool epochs equal to
+  // ours), room for the frame and its join cell, and room above the reserve
+  // for the older frames it lets into pool B. One hand-over at a time keeps
+  // two rises from sharing the same free cells.
   // While a class spills or waits for its join, the spill unit still claims
   // pool B cells, so pool frames keep the reserve even with enable clear.
   always_comb begin
@@ -163,9 +181,9 @@ module gtm_adm
     spill_live = 1'b0;
     if (DEEP) begin
       spill_live = (spill_r | (epoch_r ^ pool_epoch_r)) != '0;
-      set_fires = i_spill_cfg.enable && (class_full_r[in_class] || pool_low_r);
+      set_fires = i_spill_cfg.enable && (class_entry[in_class] || pool_low_r);
       hand_ok    = spill_r[in_class] && caught_r[in_class] && !set_fires && !pool_low_r
-                && hand_room_r && (pool_epoch_r[in_class] == epoch_r[in_class]);
+                && hand_room_r && rise_room_r && (pool_epoch_r == epoch_r);
       to_spill = (spill_r[in_class] && !hand_ok) || set_fires;
     end
     pool_short = spill_live && pool_low_r;
@@ -241,6 +259,16 @@ module gtm_adm
   logic [   CHARGE_W-1:0]                 chg_r;
   logic [NUM_CLASSES-1:0]                 ring_under;
 
+  // A class handed over keeps the raised entry level until it has joined and
+  // fallen below its refill level, or until it spills again
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_entry[c] = raised_r[c] ? class_over_r[c] : class_full_r[c];
+      raised_nxt[c] = DEEP && (hand[c] || (raised_r[c] && !spill_set[c]
+                    && !(class_low_r[c] && (pool_epoch_r[c] == epoch_r[c]))));
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       ring_zero[c] = (ring_r[c] == '0);
@@ -264,10 +292,12 @@ module gtm_adm
     if (!i_rst_n) begin
       spill_r     <= '0;
       epoch_r     <= '0;
+      raised_r    <= '0;
       ret_valid_r <= 1'b0;
     end else begin
       spill_r     <= spill_nxt;
       epoch_r     <= epoch_nxt;
+      raised_r    <= raised_nxt;
       ret_valid_r <= DEEP && i_spill_ret.valid;
     end
   end
@@ -549,6 +579,12 @@ module gtm_adm
     else $error("gtm_adm: spill path used in the shallow unit");
   end
 
+  if (DEEP) begin : g_deep_assert
+    a_one_handover_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(epoch_r ^ pool_epoch_r))
+    else $error("gtm_adm: two hand-overs waiting for their joins");
+  end
+
   // Use above S + H needs a sender that ignores XOFF, so it is covered here and
   // checked against the sender model at the top level
   c_headroom_overrun :
@@ -597,6 +633,17 @@ module gtm_adm
     a_ring_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !ring_under[c])
     else $error("gtm_adm: ring charge of class %0d returned twice", c);
+
+    // A raised level belongs to a class out of spill mode
+    a_raised_not_spilling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) raised_r[c] |-> !spill_r[c])
+    else $error("gtm_adm: class %0d spilling with its entry level raised", c);
+
+    c_raised_entry :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) raised_r[c] && spill_set[c]);
+    c_raised_rearm :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      raised_r[c] && !raised_nxt[c] && !spill_set[c]);
 
     c_exit_blocked_by_sof :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)

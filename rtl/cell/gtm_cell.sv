@@ -197,7 +197,8 @@ module gtm_cell
   // SIDE RUNS AND THE JOIN
   gtm_cell_join #(
       .IDX_W      (IDX_W),
-      .NUM_WRITERS(NUM_WRITERS)
+      .NUM_WRITERS(NUM_WRITERS),
+      .PEND_DEPTH (PEND_DEPTH)
   ) u_join (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -216,6 +217,8 @@ module gtm_cell
       .i_wr0_open     (wr0_open_r),
       .i_wr0_side_open(wr0_side_r),
       .i_wr0_class    (wr0_class_r),
+      .i_append_wr1   (append && pend_head.writer),
+      .i_append_class (pend_head.cls),
       .o_epoch        (epoch_r),
       .o_stail        (stail_r),
       .o_rhead        (rhead_r),
@@ -550,6 +553,28 @@ module gtm_cell
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       join_go |-> !wr1_open_r[join_class] && !wr0_main_class[join_class])
     else $error("gtm_cell: join of class %0d inside a frame on its main tail", join_class);
+
+    // No join of a class while a writer-1 frame of that class has ended and
+    // is not yet appended, read from the append FIFO's own store
+    localparam int PEND_PTR_W = $clog2(PEND_DEPTH);
+    logic join_meets_wr1;
+
+    always_comb begin
+      join_meets_wr1 = 1'b0;
+      for (int i = 0; i < PEND_DEPTH; i++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        pend_t entry;
+        /* verilator lint_on UNUSEDSIGNAL */
+        entry = pend_t'(u_pend.mem_r[PEND_PTR_W'(u_pend.rd_ptr_r+PEND_PTR_W'(i))]);
+        if ((i < int'(pend_count)) && entry.writer && (entry.cls == join_class)) begin
+          join_meets_wr1 = 1'b1;
+        end
+      end
+    end
+
+    a_join_after_append :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) join_go |-> !join_meets_wr1)
+    else $error("gtm_cell: join of class %0d ahead of the append of a writer-1 frame", join_class);
 
     a_join_resv :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@ module gtm_cell_join
   import gtm_pkg::*;
 #(
     parameter int IDX_W = 12,
-    parameter int NUM_WRITERS = 1
+    parameter int NUM_WRITERS = 1,
+    parameter int PEND_DEPTH = 32  // entries of the append FIFO
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,6 +28,10 @@ module gtm_cell_join
     input logic                              i_wr0_side_open,
     input logic [    CLASS_W-1:0]            i_wr0_class,
 
+    // APPENDS OF WRITER-1 FRAMES
+    input logic               i_append_wr1,
+    input logic [CLASS_W-1:0] i_append_class,
+
     // SIDE RUNS
     output logic [NUM_CLASSES-1:0]                 o_epoch,       // epoch of the class list
     output logic [NUM_CLASSES-1:0][     IDX_W-1:0] o_stail,
@@ -47,6 +52,7 @@ module gtm_cell_join
 );
 
   localparam bit HAS_WR1 = (NUM_WRITERS > 1);
+  localparam int WAIT_W = $clog2(PEND_DEPTH + 1);
 
   // SIDE RUN STATE
   logic [NUM_CLASSES-1:0] epoch_r;
@@ -66,6 +72,8 @@ module gtm_cell_join
 
   // JOIN SELECT STATE
   logic [NUM_CLASSES-1:0] join_pend_r;
+  logic [NUM_CLASSES-1:0][WAIT_W-1:0] wr1_wait_r;  // writer-1 frames ended, not yet appended
+  logic [NUM_CLASSES-1:0] join_ready;
   logic [CLASS_W-1:0] join_rr_r;
   logic [CLASS_W-1:0] join_class;
   logic join_waiting;
@@ -76,14 +84,19 @@ module gtm_cell_join
 
   // JOIN SELECT
   // One join a cycle, in a cycle without an ingress beat, round robin from the
-  // class after the last one joined. Writer 1 is refused the port then.
+  // class after the last one joined. Writer 1 is refused the port then. A
+  // class joins only once its writer-1 frames have all been appended, so the
+  // merged main tail never takes a writer-0 frame ahead of such an append.
   always_comb begin
     join_class   = '0;
     join_waiting = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      join_ready[c] = join_pend_r[c] && (wr1_wait_r[c] == '0);
+    end
     for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
       logic [CLASS_W-1:0] c;
       c = join_rr_r + CLASS_W'(k);
-      if (join_pend_r[c]) begin
+      if (join_ready[c]) begin
         join_class   = c;
         join_waiting = 1'b1;
       end
@@ -142,6 +155,7 @@ module gtm_cell_join
       hop_cell_r   <= '0;
       join_pend_r  <= '0;
       join_rr_r    <= '0;
+      wr1_wait_r   <= '0;
     end else if (HAS_WR1) begin
       stail_r      <= stail_nxt;
       rhead_r      <= rhead_nxt;
@@ -152,6 +166,11 @@ module gtm_cell_join
       join_pend_r  <= (join_pend_r | i_join) & ~(join_go ? (NUM_CLASSES'(1) << join_class) : '0);
       if (join_go) begin
         join_rr_r <= join_class + 1'b1;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wr1_wait_r[c] <= wr1_wait_r[c]
+          + WAIT_W'(i_wr_eof && i_wr_sel && (i_wr_class == CLASS_W'(c)))
+          - WAIT_W'(i_append_wr1 && (i_append_class == CLASS_W'(c)));
       end
     end
   end
@@ -188,6 +207,11 @@ module gtm_cell_join
     a_join_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_join & join_pend_r) == '0)
     else $error("gtm_cell: join requested again before it was taken");
+
+    a_wr1_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_append_wr1 |-> wr1_wait_r[i_append_class] != '0)
+    else $error("gtm_cell: writer-1 append of class %0d without its EOF", i_append_class);
 
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       a_run_empty :

@@ -546,6 +546,13 @@ module fv_handover
                                           && u_dut.wr1_append_r.cls == i_class));
       a_hold1: assert (hold1_r == waiting + HOLD_W'(wr1_open_r[i_class]));
       a_join_pend_quiet: assert (!(u_dut.join_pend_r[i_class] && wr1_open_r[i_class]));
+      a_wr1_wait: assert (u_dut.u_join.wr1_wait_r[i_class] == waiting);
+
+      // No join of the class while a writer-1 frame of the class has ended
+      // and is not yet appended
+      if (join_watched) begin
+        a_join_after_append: assert (waiting == '0);
+      end
 `endif
 
 `ifdef FV_ORDER
@@ -574,6 +581,9 @@ module fv_handover
   always_comb begin
     if (i_rst_n && !init_r) begin
       c_join_run: cover (join_watched && u_dut.join_hop);
+      // A requested join held back by a writer-1 frame waiting for its append
+      c_join_held: cover (u_dut.join_pend_r[i_class] && u_dut.u_join.wr1_wait_r[i_class] != '0
+                          && !i_wr0_valid);
       c_side_read: cover (y_read && y_side_r && x_writer1_r);
       // Y is a one-cell side frame and the last frame of the list, so the
       // whole run up to Y has been read

@@ -57,6 +57,8 @@ module tb_adm;
       "random":     ENV.t_random(frames); \
       "room_edge":  ENV.t_room_edge(); \
       "reserve_off": ENV.t_reserve_off(); \
+      "raised_level": ENV.t_raised_level(); \
+      "handover_room": ENV.t_handover_room(); \
       default: begin \
         $display("TEST FAILED: unknown test %s", test_name); \
         $finish; \

@@ -14,6 +14,7 @@ module tb_adm_env
   localparam int OUT_LAT = 2;          // i_in to o_pool / o_spill
   localparam int STAGE_BEATS = 2 * MAX_FRAME_CELLS + 8;
   localparam int REFILL_FLAG = 1 << 20;
+  localparam int HANDOVER_CELLS = 512;  // entry level added after a hand-over
 
   typedef struct {
     int cls;
@@ -132,6 +133,8 @@ module tb_adm_env
   int     n_spill_exit = 0;
   int     n_exit_blocked = 0;               // exit held by a SOF in the same cycle
   int     n_hand[NUM_CLASSES];
+  int     n_raised_spill[NUM_CLASSES];  // entries at the raised level
+  int     n_rearm[NUM_CLASSES];         // raised levels cleared after a join
   int     n_xoff_rise[NUM_CLASSES];
   int     n_xoff_fall[NUM_CLASSES];
   longint xoff_rise_cycle[NUM_CLASSES];
@@ -156,6 +159,7 @@ module tb_adm_env
   bit     xoff_m[NUM_CLASSES];
   bit     over_m[NUM_CLASSES];
   bit     spill_m[NUM_CLASSES];
+  bit     raised_m[NUM_CLASSES];        // entry level raised after a hand-over
   bit     ep_m[NUM_CLASSES];
   bit     m_ep;                         // epoch of the open frame
   bit     ep_hist[HIST][NUM_CLASSES];
@@ -180,6 +184,8 @@ module tb_adm_env
   int     avail_drv[HIST];
   bit     room_hist[HIST];
   bit     full_hist[HIST][NUM_CLASSES];
+  bit     over_hist[HIST][NUM_CLASSES];  // at the raised entry level
+  bit     low_hist[HIST][NUM_CLASSES];   // below the refill level
   bit     pool_beat_hist[HIST];
   int     reserve_hist[HIST];
   bit     spill_beat_prev;              // a beat went to the staging in the last cycle
@@ -270,6 +276,7 @@ module tb_adm_env
       use_m[c] = 0;
       xoff_m[c] = 1'b0;
       spill_m[c] = 1'b0;
+      raised_m[c] = 1'b0;
       ep_m[c] = 1'b0;
       ring_m[c] = 0;
       class_cells[c] = 0;
@@ -318,13 +325,19 @@ module tb_adm_env
       n_xoff_rise[c] = 0;
       n_xoff_fall[c] = 0;
       n_hand[c] = 0;
+      n_raised_spill[c] = 0;
+      n_rearm[c] = 0;
       caught_drv[c] = 1'b0;
     end
     for (int i = 0; i < HIST; i++) begin
       avail_hist[i] = 0;
       avail_drv[i] = 0;
       room_hist[i] = 1'b0;
-      for (int c = 0; c < NUM_CLASSES; c++) full_hist[i][c] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        full_hist[i][c] = 1'b0;
+        over_hist[i][c] = 1'b0;
+        low_hist[i][c] = 1'b0;
+      end
     end
     cfg = '0;
     scfg = '0;
@@ -391,9 +404,14 @@ module tb_adm_env
       avail_hist[cycle % HIST] = pool_size - ext_resv;
       avail_drv[cycle % HIST] = pool_size - ext_resv;
       pool_class_cells <= '0;
+      pool_epoch <= '0;
       spill_room <= (room_force < 0) ? 1'b1 : room_force[0];
       room_hist[cycle % HIST] = (room_force < 0) ? 1'b1 : room_force[0];
-      for (int c = 0; c < NUM_CLASSES; c++) full_hist[cycle % HIST][c] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        full_hist[cycle % HIST][c] = 1'b0;
+        over_hist[cycle % HIST][c] = 1'b0;
+        low_hist[cycle % HIST][c] = (0 < int'(scfg.refill_cells[c]));
+      end
       reserve_hist[cycle % HIST] = int'(scfg.reserve_cells);
       pool_beat_hist[cycle % HIST] = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -653,12 +671,17 @@ module tb_adm_env
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pool_class_cells[c] <= CELL_CNT_W'(class_cells[c]);
       full_hist[idx][c] = (class_cells[c] >= int'(scfg.spill_cells[c]));
+      over_hist[idx][c] = (class_cells[c] >= int'(scfg.spill_cells[c]) + HANDOVER_CELLS);
+      low_hist[idx][c] = (class_cells[c] < int'(scfg.refill_cells[c]));
     end
     reserve_hist[idx] = int'(scfg.reserve_cells);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       bit pe;
-      pe = (join_lag < 0) ? pool_ep_hist[int'((cycle - 1) % HIST)][c]
-                          : ep_hist[int'((cycle - join_lag) % HIST)][c];
+      // The pool epoch only ever moves to ours, join_lag cycles after the
+      // hand-over, so a change of join_lag never undoes a join
+      pe = pool_ep_hist[int'((cycle - 1) % HIST)][c];
+      if (join_lag >= 0 && pe != ep_m[c] && ep_hist[int'((cycle - join_lag) % HIST)][c] == ep_m[c])
+        pe = ep_m[c];
       pool_ep_hist[idx][c] = pe;
       caught_hist[idx][c] = caught_drv[c];
       spill_caught[c] <= caught_drv[c];
@@ -710,10 +733,14 @@ module tb_adm_env
       c = int'(b.cls);
       hand_now = 1'b0;
       if (b_valid && b.sof) begin
-        set_fires = scfg.enable && (full_hist[int'((cycle - 1) % HIST)][c] || pool_low);
+        set_fires = scfg.enable && ((raised_m[c] ? over_hist[int'((cycle - 1) % HIST)][c]
+                                                 : full_hist[int'((cycle - 1) % HIST)][c]) || pool_low);
         hand_ok = spill_m[c] && caught_hist[int'((cycle - 1) % HIST)][c] && !set_fires
                   && !pool_low && (eff >= MAX_FRAME_CELLS + 1)
-                  && (pool_ep_hist[int'((cycle - 1) % HIST)][c] == ep_m[c]);
+                  && (eff >= reserve_hist[int'((cycle - 1) % HIST)] + HANDOVER_CELLS + 1);
+        // one hand-over at a time: every class joined
+        for (int k = 0; k < NUM_CLASSES; k++)
+          if (pool_ep_hist[int'((cycle - 1) % HIST)][k] != ep_m[k]) hand_ok = 1'b0;
         to_spill = DEEP && ((spill_m[c] && !hand_ok) || set_fires);
         room = to_spill ? room_hist[int'((cycle - 1) % HIST)] : pool_room;
         if (!cfg.lossless[c] && (over_m[c] || !room)) tgt = 3;
@@ -733,6 +760,19 @@ module tb_adm_env
         open_k = m_open && (m_tgt == 2) && (m_cls == k);
         pend_k = spill_beat_prev && (spill_beat_prev_cls == k);
         sof_k = b_valid && b.sof && (tgt == 2) && (int'(b.cls) == k);
+        // raised level, from the state before this cycle's updates
+        if (DEEP) begin
+          if (hand_now && int'(b.cls) == k) begin
+            raised_m[k] = 1'b1;
+          end else if (raised_m[k] && sof_k && !spill_m[k]) begin
+            raised_m[k] = 1'b0;
+            n_raised_spill[k]++;
+          end else if (raised_m[k] && low_hist[int'((cycle - 1) % HIST)][k]
+                       && pool_ep_hist[int'((cycle - 1) % HIST)][k] == ep_m[k]) begin
+            raised_m[k] = 1'b0;
+            n_rearm[k]++;
+          end
+        end
         if (DEEP) begin
           if (sof_k && spill_m[k] && ring_m[k] == 0 && !open_k && !pend_k) n_exit_blocked++;
           if (sof_k) begin

@@ -445,12 +445,13 @@
       fail($sformatf("hand-over: %0d hand-overs, spill %0b, epoch %0b", n_hand[3], spill_mode[3],
                      spill_epoch[3]));
 
-    // re-entry before the join, then no second hand-over until the pool joins
-    scfg.spill_cells[3] = '0;
+    // re-entry before the join, then no second hand-over until the pool joins.
+    // The class's entry level is raised now, so a low pool makes it spill.
+    scfg.reserve_cells = 13'd8000;
     wait_cycles(2);
     send(3, 100, 1'b0, 0);
     wait_idle();
-    scfg.spill_cells[3] = '1;
+    scfg.reserve_cells = '0;
     wait_cycles(5);
     send(3, 100, 1'b0, 0);
     send(3, 1500, 1'b0, 2);
@@ -467,11 +468,11 @@
                      spill_mode[3], spill_epoch[3]));
 
     // no hand-over while the pool cannot take the frame and its join cell
-    scfg.spill_cells[3] = '0;
+    scfg.reserve_cells = 13'd8000;
     wait_cycles(2);
     send(3, 100, 1'b0, 0);
     wait_idle();
-    scfg.spill_cells[3] = '1;
+    scfg.reserve_cells = '0;
     while (pool_q[3].size() != 0) tick();
     wait_cycles(8);
     ext_resv = pool_free - (MAX_FRAME_CELLS + 1);
@@ -583,7 +584,10 @@
     if ($urandom_range(3) == 0) pool_size = 300 + $urandom_range(1500);
     if (DEEP) begin
       scfg.enable = ($urandom_range(4) != 0);
-      for (int c = 0; c < NUM_CLASSES; c++) scfg.spill_cells[c] = CELL_CNT_W'($urandom_range(400));
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        scfg.spill_cells[c] = CELL_CNT_W'($urandom_range(400));
+        scfg.refill_cells[c] = CELL_CNT_W'($urandom_range(300));
+      end
       scfg.reserve_cells = CELL_CNT_W'($urandom_range(300));
       ret_min = 1;
       ret_max = 1 + $urandom_range(600);
@@ -630,7 +634,7 @@
       $display("random: accepted %0d, lossy drops %0d, overruns %0d, spilled %0d, XOFF edges %0d",
                sum[0], sum[1], sum[2], sum[3], sum[4]);
       if (DEEP)
-        $display("random: %0d spill exits, %0d exits held by a SOF in the same cycle, %0d hand-overs",
-                 n_spill_exit, n_exit_blocked, n_hand.sum());
+        $display("random: %0d spill exits, %0d exits held by a SOF in the same cycle, %0d hand-overs, %0d entries at the raised level, %0d re-arms",
+                 n_spill_exit, n_exit_blocked, n_hand.sum(), n_raised_spill.sum(), n_rearm.sum());
     end
   endtask

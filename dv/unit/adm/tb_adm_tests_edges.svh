@@ -94,14 +94,14 @@
       fail($sformatf("reserve off: overruns %0d %0d and lossy drop %0d, expected 1 1 1",
                      n_overrun[3], n_overrun[1], n_lossy[4]));
 
-    // no hand-over below the reserve, then one above it
+    // no hand-over below the reserve, then one with room for its rise above it
     caught_drv[2] = 1'b1;
     wait_cycles(4);
     send(2, 200, 1'b0, 0);
     wait_idle();
     if (n_hand[2] != 0 || n_spilled[2] != 2 || !spill_mode[2])
       fail($sformatf("reserve off: %0d hand-overs below the reserve", n_hand[2]));
-    ext_resv = pool_free - 320;
+    ext_resv = pool_free - (314 + HANDOVER_CELLS + 8);
     wait_cycles(16);
     send(2, 200, 1'b0, 0);
     wait_idle();
@@ -132,5 +132,168 @@
     join_lag = -1;
     ext_resv = 0;
     resv_check = 1'b0;
+    drain();
+  endtask
+
+  // RAISED ENTRY LEVEL AFTER A HAND-OVER
+  // Class 3 spills at 40 cells and refills to 20. After a hand-over it keeps
+  // to pool B up to 40 + HANDOVER_CELLS cells, also below 20 cells while the
+  // join is held, and falls back to 40 once it has joined below 20 cells. The
+  // model decides every frame's target, so each step is checked per frame.
+  function automatic int cells_of(int c);
+    return class_cells[c];
+  endfunction
+
+  task automatic fill_class(int c, int cells);
+    while (cells_of(c) < cells) begin
+      send(c, 100, 1'b0, 1);
+      wait_idle();
+    end
+  endtask
+
+  task automatic t_raised_level();
+    int spilled0;
+    base_cfg(50000000);
+    cfg.lossless = 8'hFF;
+    scfg.enable = 1'b1;
+    scfg.spill_cells[3] = 13'd40;
+    scfg.refill_cells[3] = 13'd20;
+    settle_cfg();
+    deq_en[3] = 1'b0;
+    ret_hold[3] = 1'b1;
+
+    // entry at the normal level
+    fill_class(3, 40);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (!spill_mode[3] || n_spilled[3] != 1)
+      fail($sformatf("raised: class at %0d cells did not spill", cells_of(3)));
+
+    // hand-over with the join held
+    caught_drv[3] = 1'b1;
+    deq_en[3] = 1'b1;
+    while (cells_of(3) >= 40) tick();
+    deq_en[3] = 1'b0;
+    wait_cycles(8);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 1 || spill_mode[3])
+      fail($sformatf("raised: %0d hand-overs, spill %0b", n_hand[3], spill_mode[3]));
+
+    // no entry between the two levels
+    spilled0 = n_spilled[3];
+    fill_class(3, 40 + HANDOVER_CELLS - 4);
+    if (n_spilled[3] != spilled0 || spill_mode[3])
+      fail($sformatf("raised: spilled again at %0d cells, below the raised level", cells_of(3)));
+
+    // still raised below the refill level while the join is held
+    deq_en[3] = 1'b1;
+    while (cells_of(3) >= 10) tick();
+    deq_en[3] = 1'b0;
+    wait_cycles(8);
+    fill_class(3, 60);
+    if (n_spilled[3] != spilled0 || n_rearm[3] != 0)
+      fail("raised: level dropped before the join");
+
+    // entry at the raised level clears it
+    fill_class(3, 40 + HANDOVER_CELLS);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (!spill_mode[3] || n_raised_spill[3] != 1)
+      fail($sformatf("raised: no entry at %0d cells, %0d entries at the raised level", cells_of(3),
+                     n_raised_spill[3]));
+
+    // second hand-over, then the join and a fall below 20 cells re-arm 40
+    deq_en[3] = 1'b1;
+    while (cells_of(3) >= 30) tick();
+    deq_en[3] = 1'b0;
+    join_lag = 3;
+    wait_cycles(8);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 2 || spill_mode[3]) fail("raised: second hand-over not taken");
+    wait_cycles(8);
+    if (n_rearm[3] != 0) fail("raised: level dropped above the refill level");
+    deq_en[3] = 1'b1;
+    while (cells_of(3) >= 10) tick();
+    deq_en[3] = 1'b0;
+    wait_cycles(8);
+    if (n_rearm[3] != 1) fail("raised: level not dropped after the join below the refill level");
+    spilled0 = n_spilled[3];
+    fill_class(3, 40);
+    send(3, 100, 1'b0, 0);
+    wait_idle();
+    if (n_spilled[3] != spilled0 + 1 || !spill_mode[3])
+      fail($sformatf("raised: no entry at %0d cells after the level dropped", cells_of(3)));
+    $display("raised: %0d hand-overs, %0d entries at the raised level, %0d re-arms, %0d frames spilled",
+             n_hand[3], n_raised_spill[3], n_rearm[3], n_spilled[3]);
+
+    caught_drv[3] = 1'b0;
+    join_lag = -1;
+    scfg.spill_cells[3] = '1;
+    drain();
+  endtask
+
+  // ONE HAND-OVER AT A TIME, WITH ROOM FOR ITS RISE
+  // Classes 2 and 3 spill with their returns held. Class 2 hands over with its
+  // join held, and class 3 may not hand over until that join. Class 3 then
+  // needs RESERVE_CELLS + HANDOVER_CELLS + 1 free cells less reservations.
+  task automatic t_handover_room();
+    base_cfg(50000000);
+    cfg.lossless = 8'hFF;
+    scfg.enable = 1'b1;
+    scfg.reserve_cells = 13'd100;
+    settle_cfg();
+    for (int c = 0; c < NUM_CLASSES; c++) deq_en[c] = 1'b0;
+    ret_hold[2] = 1'b1;
+    ret_hold[3] = 1'b1;
+
+    // both classes enter spill mode
+    scfg.spill_cells[2] = '0;
+    scfg.spill_cells[3] = '0;
+    wait_cycles(2);
+    send(2, 300, 1'b0, 0);
+    send(3, 300, 1'b0, 0);
+    wait_idle();
+    scfg.spill_cells[2] = '1;
+    scfg.spill_cells[3] = '1;
+    wait_cycles(5);
+    if (!spill_mode[2] || !spill_mode[3]) fail("hand-over room: classes 2 and 3 not spilling");
+
+    // class 2 hands over and its join is held, so class 3 waits
+    caught_drv[2] = 1'b1;
+    caught_drv[3] = 1'b1;
+    wait_cycles(3);
+    send(2, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[2] != 1 || spill_mode[2]) fail("hand-over room: class 2 not handed over");
+    send(3, 200, 1'b0, 0);
+    send(3, 200, 1'b0, 20);
+    wait_idle();
+    if (n_hand[3] != 0 || !spill_mode[3])
+      fail("hand-over room: class 3 handed over before the join of class 2");
+
+    // joined, but room only for the frame, its join cell and the reserve
+    join_lag = 3;
+    ext_resv = pool_free - (100 + HANDOVER_CELLS - 20);
+    wait_cycles(16);
+    send(3, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 0) fail("hand-over room: class 3 handed over without room for its rise");
+
+    // room for the rise
+    ext_resv = pool_free - (100 + HANDOVER_CELLS + 8);
+    wait_cycles(16);
+    send(3, 200, 1'b0, 0);
+    wait_idle();
+    if (n_hand[3] != 1 || spill_mode[3])
+      fail("hand-over room: class 3 not handed over with room for its rise");
+    $display("hand-over room: hand-overs of classes 2 and 3: %0d and %0d, frames spilled %0d and %0d",
+             n_hand[2], n_hand[3], n_spilled[2], n_spilled[3]);
+
+    caught_drv[2] = 1'b0;
+    caught_drv[3] = 1'b0;
+    join_lag = -1;
+    ext_resv = 0;
     drain();
   endtask
