@@ -8,9 +8,31 @@ set output_min 50
 # CLOCK
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
+# PORT DELAY REFERENCE
+# The neighbour that drives or samples a port sits on the same clock tree, so
+# port delays are counted from the clock as it arrives at a flop of this unit
+# rather than at the clock port. Otherwise every input path loses the tree
+# insertion delay to hold and every output path adds it to setup. The reference
+# is the first flop by name that is clocked straight from the clock port, so
+# that no clock gate delay is added.
+proc direct_clock_pin {} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set net [get_nets -of_objects $pin]
+    if { [lindex [split [get_full_name $net] "/"] end] == "i_clk" } {
+      lappend names [get_full_name $pin]
+    }
+  }
+  if { [llength $names] == 0 } {
+    error "no flop is clocked from i_clk"
+  }
+  return [get_pins [lindex [lsort $names] 0]]
+}
+set reference_pin [direct_clock_pin]
+
 # PORT DELAYS
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_min -clock core_clock -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_max -clock core_clock -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_min -clock core_clock -reference_pin $reference_pin [all_outputs]

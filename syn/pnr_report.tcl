@@ -59,16 +59,27 @@ foreach net [$block getNets] {
 }
 puts $summary "unrouted_nets $unrouted"
 
+# FINAL DRC MARKERS
+# Counted per type and layer, so that the check can report their cause.
 drt::check_drc -output_file drc_final.rpt
 set drc 0
+set markers [dict create]
+set type ""
 set report [open drc_final.rpt r]
 while { [gets $report line] >= 0 } {
-  if { [string match "violation type:*" [string trim $line]] } {
+  set line [string trim $line]
+  if { [regexp {^violation type:\s*(.*)$} $line -> type] } {
     incr drc
+    set type [string map {" " _} [string trim $type]]
+  } elseif { [regexp {on Layer (\S+)} $line -> layer] } {
+    dict incr markers "$layer $type"
   }
 }
 close $report
 puts $summary "drc_violations $drc"
+dict for {key count} $markers {
+  puts $summary "drc_marker $key $count"
+}
 
 # TIMING PER CORNER
 foreach corner $::env(CORNERS) {
