@@ -37,12 +37,14 @@ output, maximum           500
 output, minimum           50
 ========================  =======
 
-Port delays are counted from the clock port. After the clock tree is built,
-the tree insertion delay (about 300 ps at WC) lies inside the block only, so
-every input path loses it to hold and every output path adds it to setup.
-Counting the delays from the clock pin of one of the block's own flops would
-model a neighbour on the same tree, but that changes the port budget and is not
-applied. Layout repairs the hold paths with delay cells instead (see below).
+Port delays are counted from the clock as it arrives at the unit's own flops,
+because the neighbour that drives or samples a port sits on the same clock
+tree. The SDC gives them with ``-reference_pin`` on the clock pin of the first
+flop by name that is clocked straight from ``i_clk``, not through a clock gate.
+Before the clock tree is built that pin sees the ideal clock edge, so synthesis
+timing is the same as from the clock port. After clock tree synthesis an input
+path starts from the insertion delay (about 300 ps at WC) like the flop that
+captures it, and no longer loses that delay to hold.
 
 Synthesis timing (``make synth``) leaves the reset out, because the reset net
 is not buffered before placement. Layout times it like any other input.
@@ -53,16 +55,51 @@ Layout
 ``make pnr PNR_TOP=<unit> PNR_PARAMS="<name value ...>"`` lays out one unit to
 the routed and filled design and then runs ``syn/pnr_report.tcl`` on the final
 database with the extracted parasitics. ``syn/pnr_check.py`` fails on a missing
-report, an unparsed line, an unrouted net, a DRC violation left by the router or
-found on the final layout, or negative setup or hold slack at WC or BC.
+report, an unparsed line, an unrouted net, a violation left by the router, or
+negative setup or hold slack at WC or BC. The markers of the DRC check on the
+final layout are reported by type and layer but do not fail the check (see
+below).
 
 The whole block is far over the 40,000 cells that lay out in reasonable time
-and memory, so we lay it out unit by unit. ``gtm_pfc`` and ``gtm_adm`` (with
-``DEEP 1``, the span-to-local side) are small enough to lay out whole.
-``gtm_sched`` (about 51,000 cells, most of them its transmit FIFO) and
-``gtm_cell`` (about 130,000 cells and 66 macros, both from ``make synth``) need
-reduced sizes, through
-``FIFO_DEPTH`` and ``NUM_CELLS``. The README lists the layouts that were run.
+and memory, so we lay it out unit by unit. ``gtm_pfc``, ``gtm_regs`` and both
+variants of ``gtm_adm`` are small enough to lay out whole. ``gtm_sched``
+(about 49,000 cells, most of them its transmit FIFO) and ``gtm_cell`` (about
+150,000 cells and 66 macros as pool B) are laid out at reduced sizes, through
+``FIFO_DEPTH`` and ``NUM_CELLS``. ``gtm_spill`` (about 270,000 cells) is laid
+out by submodule.
+
+Spill engine by submodule
+-------------------------
+
+``make synth SYN_TOP=gtm_spill SYNTH_HIERARCHICAL=1`` keeps the submodules of
+``gtm_spill`` apart and gives the table below, timed at WC at 400 MHz with the
+port delays on the ports of ``gtm_spill``. Each row counts the submodule with
+the FIFOs and RAM wrappers under it. Synthesis flattens the two smallest
+submodules (``u_ret`` and ``u_w1``) into the top level, so their cells are
+counted there.
+
+============  =======  ======  ======  ==========  ======================  ======
+Instance        Cells   Flops  Macros  Area (um2)  Worst setup slack (ps)  Levels
+============  =======  ======  ======  ==========  ======================  ======
+``u_unpack``   70,358   9,274       0     9,013.0                  +676.0      32
+``u_trk``      59,523  11,860       8    20,771.4                  +501.0      44
+``u_pack``     47,846   6,709       8     8,078.4                  +440.2      37
+``u_wr``       35,797   6,855       0     5,043.0                  +550.5      41
+``u_stage``    32,924   6,354       4    15,687.7                   +47.5      45
+``u_rd``       14,031   1,231       0     1,815.5                  +144.3      45
+``u_hand``      4,164      40       0       463.0                +1,545.3      10
+``u_seg``       1,888     279       8     1,626.8                  +125.1      42
+top level       2,296     215       0       260.3                  +370.1      38
+whole         268,827  42,817      28    62,759.1                   +47.5      45
+============  =======  ======  ======  ==========  ======================  ======
+
+The 42,817 flops sit mostly in the tracker (11,860), the unpacker (9,274), the
+write engine (6,855), the packer (6,709) and the staging buffer (6,354). These
+five hold 41,052 of them, and the refill engine, segment manager, hand-over
+and the flattened return and writer-1 logic hold the remaining 1,765. The
+worst path of the whole engine starts at ``i_pb_main_cells`` and ends at the
+per-class frame counts of the staging buffer, 45 levels deep after the 500 ps
+input delay.
 
 Hold repair
 -----------
