@@ -1443,6 +1443,57 @@ module tb_spill;
   `include "tb_spill_tests.svh"
   `include "tb_spill_tests_faults.svh"
 
+  // TEST DISPATCH
+  // Every test runs in its own process, as in the top bench, so Verilator
+  // writes each into its own C++ function rather than one function holding
+  // every test body. A test is added with one line naming it and its call.
+  bit test_started = 1'b0;
+  bit test_claimed = 1'b0;
+
+`define SPILL_TEST(NAMES, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name inside NAMES) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      fail($sformatf("test %s returned without a verdict", test_name)); \
+    end \
+  end
+
+  `SPILL_TEST({"bfm_selfcheck"},                    test_bfm_selfcheck())
+  `SPILL_TEST({"smoke"},                            test_smoke())
+  `SPILL_TEST({"order_mixed"},                      test_order_mixed())
+  `SPILL_TEST({"full_bursts"},                      test_full_bursts())
+  `SPILL_TEST({"refill_limit"},                     test_refill_limit())
+  `SPILL_TEST({"refill_pool_rule"},                 test_refill_pool_rule())
+  `SPILL_TEST({"guarantee_cap"},                    test_guarantee_cap())
+  `SPILL_TEST({"line_rate"},                        test_line_rate(60, 9212, 700))
+  `SPILL_TEST({"line_rate_small"},                  test_line_rate(65, 65, 40000))
+  `SPILL_TEST({"jumbo_segment"},                    test_jumbo_segment())
+  `SPILL_TEST({"flush_rewrite"},                    test_flush_rewrite())
+  `SPILL_TEST({"exit_in_flight"},                   test_exit_in_flight())
+  `SPILL_TEST({"drain_behind_write"},               test_drain_behind_write())
+  `SPILL_TEST({"handover"},                         test_handover(60, 1500, 3000))
+  `SPILL_TEST({"handover_60"},                      test_handover(60, 60, 9000))
+  `SPILL_TEST({"handover_9212"},                    test_handover(9212, 9212, 300))
+  `SPILL_TEST({"handover_reentry"},                 test_handover_reentry(4))
+  `SPILL_TEST({"seg_exhaust"},                      test_seg_exhaust())
+  `SPILL_TEST({"seg_exact_fit"},                    test_seg_exact_fit())
+  `SPILL_TEST({"rd_slverr_intact"},                 test_rd_slverr_intact())
+  `SPILL_TEST({"rd_slverr_garbage"},                test_rd_slverr_garbage())
+  `SPILL_TEST({"wr_err_stale"},                     test_wr_err_stale())
+  `SPILL_TEST({"wr_err_list_full"},                 test_wr_err_list_full())
+  `SPILL_TEST({"wr_err_rewrite"},                   test_wr_err_rewrite())
+  `SPILL_TEST({"skip_at_ring_end"},                 test_skip_at_ring_end())
+  `SPILL_TEST({"rd_slverr_newest"},                 test_rd_slverr_newest())
+  `SPILL_TEST({"rd_err_boundary"},                  test_rd_err_boundary(40, 2))
+  `SPILL_TEST({"rd_err_boundary_lane1"},            test_rd_err_boundary(31, 1))
+  `SPILL_TEST({"reset_mid"},                        test_reset_mid())
+  `SPILL_TEST({"power_idle"},                       test_power_idle())
+  `SPILL_TEST({"random_1", "random_2", "random_3"}, test_random())
+
+`undef SPILL_TEST
+
   initial begin
     int seed;
     seed = 1;
@@ -1468,8 +1519,13 @@ module tb_spill;
       pack_lanes[c] = 0;
       wrote_class[c] = 1'b0;
     end
-    run_test(test_name);
-    fail($sformatf("test %s returned without a verdict", test_name));
+    test_started = 1'b1;
+
+    // Every dispatch process has woken by the first edge
+    @(posedge clk);
+    if (!test_claimed) begin
+      fail($sformatf("unknown test '%s'", test_name));
+    end
   end
 
 endmodule
