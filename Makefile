@@ -9,10 +9,13 @@ RTL_F     := rtl/gtm.f
 RTL_SRCS  := $(shell cat $(RTL_F))
 # Verilator joins its C++ files into one per build job unless told otherwise.
 # The top bench's test coroutines then share one file that takes over ten
-# minutes to compile, so every file is compiled on its own. Every bench counts
-# lines, branches and cover points, so make coverage needs no builds of its own.
+# minutes to compile, so every file is compiled on its own. The Slow files
+# (construction, reset and settle code, run once) are compiled without
+# optimization, which takes a fraction of the time. Every bench counts lines,
+# branches and cover points, so make coverage needs no builds of its own.
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -O2 --output-groups 0 \
+             --x-assign unique --x-initial unique -O2 --output-groups 0 \
+             -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
              --coverage-line --coverage-user dv/coverage/coverage.vlt
 UNITS     := cell adm spill ram regs
 MUTANT_JOBS ?= 4
@@ -22,7 +25,9 @@ MUTANT_IDS   ?=
 # build folder. Planted-fault copies share it, so a fault recompiles only the
 # files that it changes.
 OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
-CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+ifeq ($(CCACHE_DIR),)
+CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
 export OBJCACHE CCACHE_DIR
 # Every top bench build holds TOP_LOCK when it is set, so that a shared
 # machine runs one at a time.

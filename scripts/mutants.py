@@ -255,10 +255,24 @@ def simulate(binary, suite, test, log):
     return ("passed", "") if passed else ("failed", cause(output, sim.returncode))
 
 
-def make_bench(tree, build, target, jobs, lock):
+def make_bench(tree, build, target, jobs, lock, stats_log=None):
     """Build one bench; a top bench build holds the lock file, if one is given."""
     command = ["make", "-C", tree, f"BUILD={build}", f"JOBS={jobs}", os.path.join(build, target, "Vtb")]
-    return subprocess.run(command + ([f"TOP_LOCK={lock}"] if lock else []), capture_output=True, text=True)
+    env = dict(os.environ, CCACHE_STATSLOG=stats_log) if stats_log else None
+    return subprocess.run(command + ([f"TOP_LOCK={lock}"] if lock else []), capture_output=True, text=True,
+                          env=env)
+
+
+def cache_hits(stats_log):
+    """Compiles of one copy's build found in the compiler cache, as 'hits/compiles'."""
+    try:
+        with open(stats_log) as handle:
+            text = handle.read()
+    except OSError:
+        return "no cache log"
+    hits = len(re.findall(r"^(direct|preprocessed)_cache_hit$", text, re.M))
+    misses = len(re.findall(r"^cache_miss$", text, re.M))
+    return f"cache {hits}/{hits + misses}"
 
 
 def baseline(rows, build, jobs, work, lock, pool):
@@ -283,6 +297,10 @@ def run_base(binary, suite, name, work):
     outcome, _ = simulate(binary, suite, test, os.path.join(work, f"base-{suite}-{test}.log"))
     print(f"unmutated {name}: {outcome} in {time.monotonic() - start:.0f} s", flush=True)
     return "passed" if outcome == "passed" else "base fails"
+
+
+# Compiler cache use of each copy's build, by row id
+cache_notes = {}
 
 
 def run_one(row, work, jobs, base, lock, revision):
@@ -314,8 +332,12 @@ def run_one(row, work, jobs, base, lock, revision):
 
     suite, _, test = row["test"].partition(":")
     target = suite_target(suite)
-    build = make_bench(tree, "build", target, jobs, lock)
+    stats_log = os.path.join(work, f"{row['id']}-ccache.log")
+    if os.path.exists(stats_log):
+        os.remove(stats_log)
+    build = make_bench(tree, "build", target, jobs, lock, stats_log)
     built = time.monotonic()
+    cache_notes[row["id"]] = cache_hits(stats_log)
     if build.returncode != 0:
         with open(os.path.join(work, f"{row['id']}-build.log"), "w") as handle:
             handle.write(build.stdout + build.stderr)
@@ -392,7 +414,8 @@ def run(args):
 
     # Copies compile through the unchanged build's compiler cache, so a fault
     # recompiles only the C++ files that it changes.
-    os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(args.build), "ccache"))
+    if not os.environ.get("CCACHE_DIR"):
+        os.environ["CCACHE_DIR"] = os.path.join(os.path.abspath(args.build), "ccache")
 
     # Baseline runs are queued ahead of every row, so a row waiting for its
     # baseline never holds the last free worker.
@@ -406,7 +429,8 @@ def run(args):
             result = run_one(row, work, args.build_jobs, base, args.top_lock, revision)
             outcome, how, build_seconds, test_seconds = result
             note = waivers[row["id"]] if outcome == "waived" else f"{row['test']}  {how}".rstrip()
-            print(f"{row['id']} {row['unit']:5} {outcome:16} build {build_seconds:4.0f} s  "
+            cache = cache_notes.get(row["id"], "")
+            print(f"{row['id']} {row['unit']:5} {outcome:16} build {build_seconds:4.0f} s ({cache:13}) "
                   f"test {test_seconds:5.0f} s  {note}", flush=True)
             return result
 
