@@ -430,7 +430,7 @@ def run(args):
             outcome, how, build_seconds, test_seconds = result
             note = waivers[row["id"]] if outcome == "waived" else f"{row['test']}  {how}".rstrip()
             cache = cache_notes.get(row["id"], "")
-            print(f"{row['id']} {row['unit']:5} {outcome:16} build {build_seconds:4.0f} s ({cache:13}) "
+            print(f"{row['id']} {row['unit']:5} {outcome:16} build {build_seconds:4.0f} s  {cache:13} "
                   f"test {test_seconds:5.0f} s  {note}", flush=True)
             return result
 
