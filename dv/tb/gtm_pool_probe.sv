@@ -16,6 +16,8 @@ package gtm_pool_probe_pkg;
   int     least_free = 1 << 30;
   longint below_zero = 0;  // cycles with o_avail_cells below zero
   int     avail_now = 0;  // o_avail_cells at the last edge
+  int     free_now = 0;   // o_free_cells at the last edge
+  int     resv_now = 0;   // i_ext_resv at the last edge
   longint cycles = 0;
 
   function automatic void clear();
@@ -47,6 +49,8 @@ module gtm_pool_probe
       if (i_rst_n && collect) begin
         cycles++;
         avail_now = int'(o_avail_cells);
+        free_now  = int'(o_free_cells);
+        resv_now  = int'(i_ext_resv);
         if (int'(o_avail_cells) < least_avail) least_avail = int'(o_avail_cells);
         if (int'(o_free_cells) < least_free) least_free = int'(o_free_cells);
         if (o_avail_cells < 0) below_zero++;

@@ -4,6 +4,8 @@
   localparam logic [15:0] REG_FLUSH_CYCLES = 16'h0508;
   localparam logic [15:0] REG_SEG_COUNT = 16'h0514;
   localparam logic [15:0] REG_SEG_USED = 16'h060C;
+  localparam int SEG_COUNT_LEAST = 9;
+  localparam int RESERVE_CELLS_LEAST = 317;
   localparam logic [15:0] CNT_SPILL_FRAMES = 16'h1D00;
   localparam logic [15:0] CNT_REFILL_FRAMES = 16'h2000;
   localparam logic [15:0] CNT_HBM_ERR_FRAMES = 16'h2080;
@@ -265,15 +267,15 @@
     check_idle();
   endtask
 
-  // Jumbo records across 64 KiB segment boundaries with four segments
+  // Jumbo records across 64 KiB segment boundaries in the smallest ring area
   task automatic test_deep_jumbo_segment();
     int unsigned seqs[$];
     logic [31:0] used;
     int          most_used = 0;
     deep_setup();
-    reg_write(REG_SEG_COUNT, 32'd4);
+    reg_write(REG_SEG_COUNT, 32'(SEG_COUNT_LEAST));
     apb_sync();
-    expect_reg("SEG_COUNT", REG_SEG_COUNT, 32'h7FF, 32'd4);
+    expect_reg("SEG_COUNT", REG_SEG_COUNT, 32'h7FF, 32'(SEG_COUNT_LEAST));
     for (int round = 0; round < 3; round++) begin
       u_local.send_pfc(8'h08, one_time(3, 65535));
       wait_cycles(300);
@@ -293,7 +295,7 @@
       u_local.send_pfc(8'h08, one_time(3, 0));
       drain(200_000);
     end
-    $display("deep jumbo segment: at most %0d of 4 segments in use", most_used);
+    $display("deep jumbo segment: at most %0d of %0d segments in use", most_used, SEG_COUNT_LEAST);
     if (most_used < 2) tb_error("the ring never crossed a segment boundary");
     print_hbm("deep jumbo segment");
     expect_no_seg_drop();
@@ -449,7 +451,10 @@
   // guarantee has no free cells behind it. With race set, the targets leave
   // class 5 starting with o_avail_cells close to RESERVE_CELLS, so refill
   // reads issued in the cycles before its reservation shows can overlap it.
-  localparam int R5_RESERVE = 314;
+  // With R5_STEP set, the refill targets of classes 0 to 3 rise by that many
+  // cells after every release up to R5_TOP, so that pool B sweeps down
+  // through the band just above RESERVE_CELLS while class 5 starts.
+  localparam int R5_RESERVE = RESERVE_CELLS_LEAST;
   localparam int R5_RACE_MARGIN = 16;  // two refill reads
 
   task automatic test_deep_r5_reserve(bit full, bit race);
@@ -467,6 +472,8 @@
     int     jumbos = 60;
     int     release_max = 300;
     int     hold_max = 3000;
+    int     step = 0;
+    int     top = 0;
     longint last_refresh;
     spill = 917;
     if (full) begin
@@ -483,6 +490,10 @@
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
+    void'($value$plusargs("R5_STEP=%d", step));
+    void'($value$plusargs("R5_TOP=%d", top));
+    if (top < refill) top = refill;
+    if (spill <= top) spill = top + 24;
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(R5_RESERVE));
     model.cfg.spill.reserve_cells = CELL_CNT_W'(R5_RESERVE);
@@ -528,6 +539,10 @@
         pause_classes(8'h0F, 65535);
         last_refresh = now;
       end
+      if (step > 0 && refill < top) begin
+        refill = (refill + step > top) ? top : refill + step;
+        for (int k = 0; k < 4; k++) set_spill_cells(k, spill, refill);
+      end
     end
     repeat (4000) begin
       @(posedge clk);
@@ -536,7 +551,7 @@
     end
     gtm_pool_probe_pkg::collect = 1'b0;
     r5_sofs(starts, starts_refilling, starts_short, starts_close, least_short);
-    $display("deep r5 reserve: RESERVE_CELLS %0d, SPILL_CELLS %0d and REFILL_CELLS %0d for classes 0 to 3",
+    $display("deep r5 reserve: RESERVE_CELLS %0d, SPILL_CELLS %0d and REFILL_CELLS %0d for classes 0 to 3 at the end",
              R5_RESERVE, spill, refill);
     $display("deep r5 reserve: %0d class 5 starts in pool B, %0d with refill reads outstanding, %0d of those with o_avail_cells under RESERVE_CELLS and one maximum frame, %0d within %0d cells of RESERVE_CELLS (least %0d)",
              starts, starts_refilling, starts_short, starts_close, R5_RACE_MARGIN, least_short);

@@ -64,18 +64,12 @@
   endtask
 
   // Line rate both ways, all sizes, random pauses from both partners
-  task automatic test_line_rate(bit deep);
+  task automatic test_line_rate();
     int frames = 400;
     void'($value$plusargs("FRAMES=%d", frames));
     start_test();
-    // The deep variant keeps the reset configuration: 100 km of fiber and the HBM path
-    if (deep) begin
-      u_hbm.set_latency(200, 200);
-      u_hbm.set_backpressure(20);
-    end else begin
-      shallow_s2l();
-      apb_sync();
-    end
+    shallow_s2l();
+    apb_sync();
     send_frames(PORT_LOCAL, frames, 60, MAX_FRAME_BYTES, 8'hFF, 10);
     send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'hFF, 10);
     // Longer pauses than the other tests, so the pools reach XOFF
@@ -85,16 +79,11 @@
       random_pauses(PORT_LOCAL, 1000, 6000, 8'hFF);
       random_pauses(PORT_SPAN, 1000, 6000, 8'hFF);
     join_none
-    // Over 100 km the random pauses keep the partners' queues busy, so only
-    // data frames are waited for, and the far end's last PFC frames are given
-    // time to cross the fiber
-    if (deep) while (data_pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
-    else while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
+    while (u_local.pending() + u_span.pending() > 0 && now < watchdog_cycles - 60_000) wait_cycles(100);
     random_pauses_on = 1'b0;
     wait_cycles(10);
     u_local.send_pfc(8'hFF, all_times(0));
     u_span.send_pfc(8'hFF, all_times(0));
-    if (deep) wait_cycles(u_span.delay_cycles + 2000);
     print_throughput("line rate");
     $display("line rate: PFC sent %0d on local TX and %0d on span TX, highest use %0d cells and %0d bytes",
              model.tx_pfc[PORT_LOCAL], model.tx_pfc[PORT_SPAN], model.max_l2s_total, model.max_s2l_total);
@@ -612,7 +601,7 @@
 
   // One process per test task keeps each generated coroutine small.
   bit   test_started = 1'b0;
-  string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_s2_guarantee", "deep_r5_full", "deep_r5_race", "deep_r5_reserve_seed101", "deep_r5_race_seed201", "deep_line_rate_small", "line_rate_100km", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
+  string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_s2_guarantee", "deep_r5_full", "deep_r5_race", "deep_r5_reserve_seed101", "deep_r5_race_seed201", "deep_line_rate_small", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
 
   initial begin
     wait (test_started);
@@ -664,8 +653,8 @@
 
   initial begin
     wait (test_started);
-    if (test_name inside {"line_rate", "line_rate_100km"}) begin
-      test_line_rate(test_name == "line_rate_100km");
+    if (test_name == "line_rate") begin
+      test_line_rate();
       report();
     end
   end

@@ -277,6 +277,7 @@ module tb_top;
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
   `include "tb_deep_tests.svh"
+  `include "tb_deep_limit_tests.svh"
   `include "tb_pool_tests.svh"
   `include "tb_reg_tests.svh"
   `include "tb_reg_walk.svh"
