@@ -354,7 +354,7 @@
   endtask
 
   // SMALLEST SEGMENT COUNT
-  localparam int SEG_POOL_EXTRA = 300_000;  // shared pool over the headroom, bytes
+  localparam int SEG_POOL_EXTRA = 600_000;  // shared pool over the headroom, bytes
 
   // Writes below the smallest SEG_COUNT are refused and leave the register
   // as it was. Then every class spills into a ring area of that many
