@@ -224,6 +224,13 @@ Where requests meet
      - As the register map states
    * - Read bursts of different classes
      - Any order at the HBM port. Each class's frames are delivered in ring order
+   * - An ingress frame for pool B, a drain-through frame, a refill read and
+       a ring's first data (its refill guarantee) within a few cycles
+     - Each is decided on a pool B count a few cycles old. Pool B's free cells
+       less every reservation stay at zero or above, because the guarantee
+       takes only cells beyond ``RESERVE_CELLS`` and the floor of
+       ``RESERVE_CELLS`` covers the other claims (deep path section). The
+       guarantee can then be smaller, down to the class's own cells
 
 .. include:: pfc_sched.rst
 .. include:: adm.rst

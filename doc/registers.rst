@@ -43,16 +43,22 @@ cases:
 - a write to ``SEG_COUNT`` below a segment that the spill unit may still hand
   out or hold, as given in the field notes below;
 - a write that would leave a checked field out of its range, as given in the
-  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 152,
-  ``RESERVE_CELLS`` below 314, an alpha code above 9, ``LOCAL_RATE`` of 3,
-  ``SEG_COUNT`` of 0 or above 1,024).
+  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 400,
+  ``RESERVE_CELLS`` below 317, an alpha code above 9, ``LOCAL_RATE`` of 3,
+  ``SEG_COUNT`` below 9 or above 1,024).
 
-The 152-cell floor of ``REFILL_CELLS`` is one maximum frame (144 cells) plus
-the 8 cells that one 256-byte block can add in the worst case. Software must
-also keep every ``REFILL_CELLS[c]`` below its ``SPILL_CELLS[c]``, which the
-block does not check because the two are written separately.
+The 400-cell floor of ``REFILL_CELLS`` lets one class refilling alone keep up
+with line rate at 500 ns reads and 20% AXI backpressure: 31 reads of 8 cells
+in flight and one maximum frame in pool B (deep path section, refill target).
+Software must also keep every ``REFILL_CELLS[c]`` below its
+``SPILL_CELLS[c]``, which the block does not check because the two are written
+separately.
 
-The 314-cell floor of ``RESERVE_CELLS`` covers two writers of pool B that
+The 9-segment floor of ``SEG_COUNT`` is one segment for each class and one
+more. Below it, eight spilling classes can each fill their only segment and
+wait for another for good (deep path section, segment count).
+
+The 317-cell floor of ``RESERVE_CELLS`` covers two writers of pool B that
 claim cells against an ``o_avail_cells`` a few cycles old. ``adm_s2l`` decides
 a SOF from the value of two cycles before, and its claim reaches the value
 three cycles after the SOF. The spill unit's refill reads and drain-through
@@ -65,15 +71,21 @@ for 8 cycles. In that window we count:
   at most 7 one-cell frames);
 - 16 cells for two refill reads, at most one every four cycles;
 - 2 cells by which pool B shows a dequeued cell of a class inside its refill
-  guarantee as free before the spill unit holds it again.
+  guarantee as free before the spill unit holds it again;
+- 3 cells that writer 1 took in the last three cycles, which pool B already
+  counts as used while ``o_pb_resv`` still holds them as reserved.
 
-Pool B's free cells then stay at or above its reservations, however the
-claims of admission and the spill unit fall together. Admission tests
+Pool B's free cells less every reservation, as ``o_avail_cells`` shows them,
+then stay at zero or above, however the claims of admission and the spill
+unit fall together. Admission tests
 ``RESERVE_CELLS`` for every frame it sends to pool B while ``enable`` is set,
 and also while ``enable`` is clear and a class is still spilling or waiting
 for its join, so this holds in both states. The
-unused refill guarantee that a class adds to the reservations when its ring
-starts to fill is not a claim of this kind and is not covered by the floor.
+refill guarantee that a class claims when its ring starts to fill takes only
+cells beyond ``RESERVE_CELLS`` in the spill unit's view, so it leaves the
+floor to the claims above and needs no room of its own. Pool B's free cells
+less every reservation, the unused guarantees included, are zero or more on
+every cycle.
 
 Address blocks
 --------------
@@ -524,7 +536,7 @@ Deep path registers
 - ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` are refused while any
   class is spilling or ``SPILL_MODE.clk_en`` is set. A class that has handed
   over keeps ring data with its spill bit clear until the join, and
-  ``clk_en`` stays set until then. ``SEG_COUNT`` takes 1 to 1,024.
+  ``clk_en`` stays set until then. ``SEG_COUNT`` takes 9 to 1,024.
 - ``SEG_COUNT`` is also refused below the number of segments the spill unit
   has taken from its never-used segments since reset. It takes them in order
   0, 1, 2 and so on, and always one ahead of need, so once segment ``s`` is
@@ -536,7 +548,7 @@ Deep path registers
 - A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
   free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
   stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.
-  ``REFILL_CELLS`` values below 152 and ``RESERVE_CELLS`` values below 314
+  ``REFILL_CELLS`` values below 400 and ``RESERVE_CELLS`` values below 317
   are refused.
 - A partly filled HBM block is written out after ``flush_cycles`` cycles
   without a new record of its class.

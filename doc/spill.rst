@@ -114,6 +114,30 @@ Segment release
   Until then the class may still write the successor link into the table entry
   of that segment.
 
+Segment count
+  The area must hold at least 9 segments (``NUM_CLASSES`` + 1), and the
+  register block refuses a smaller ``seg_count``. We count what a class can
+  hold while it waits for a segment:
+
+  - its newest segment, which it keeps even with its ring empty, so eight
+    spilling classes can hold eight segments for good;
+  - the segment its reads are in, which is only released once its successor
+    has been looked up, so a class whose only segment is full frees nothing
+    until it takes another one;
+  - no further segment for its partial block (kept in the block store), its
+    epoch boundary (a ring position) or its side run (in pool B).
+
+  The free list holds one segment ready for whichever class asks first, and
+  it belongs to no class. A class that holds two segments or more frees the
+  oldest once its reads have passed it, which needs pool B room but no new
+  segment. With 9 segments, therefore, either a segment is free or ready, or
+  some class holds two and will free one, so every class keeps making progress.
+  With 8, each of the eight classes can fill its only segment, and every later
+  spilled frame is dropped for good (``seg_drop``), which is the hang of a
+  single segment repeated for every class. An area this small drops spilled
+  frames whenever the classes hold more data than it has room for, and each
+  drop is counted and returned as a charge.
+
 Block layout
   Lane 0 (bytes 0 to 7, ``wdata[63:0]`` of the first beat) is the block
   header. Lanes 1 to 31 hold the record stream. Byte ``i`` of a lane is bits
@@ -207,7 +231,8 @@ all of these hold:
 - a tag is free (at most 64 reads are outstanding);
 - ``cells + resv < max(REFILL_CELLS[c], 152)``, where ``cells`` is
   ``i_pb_main_cells[c]`` and ``resv`` the class's own outstanding
-  reservation;
+  reservation (the register block accepts only targets of 400 or more, so at
+  the block's ports the limit is ``REFILL_CELLS[c]``);
 - the pool B rule: either the class is inside its guarantee
   (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 12``.
 
@@ -235,11 +260,30 @@ before the next pick. The pool B rule is taken in the cycle of the pick. The
 read reaches the tracker and the address queue one cycle after the pick, so
 ``ARVALID`` rises two cycles after it at the earliest.
 
-Because reads reserve eight cells whatever they carry, one class can keep at
-most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. With the minimum of 152
-that is 19 reads, which does not cover a 500 ns read latency at 100 Gb/s for a
-single class. A class that must refill at line rate alone needs a
-``REFILL_CELLS`` of about 400 or more.
+Refill target
+  Because reads reserve eight cells whatever they carry, one class can keep at
+  most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. The smallest target
+  the register block accepts is 400 cells, sized so that one class refilling
+  alone keeps up with line rate at 500 ns reads and 20% AXI backpressure, for
+  any frame mix:
+
+  - A record takes ``8 + roundup8(len)`` bytes, never more than the frame's
+    ``len + 24`` wire bytes, so at 100 Gb/s a class needs at most 12.5 GB/s
+    of record lanes, one 248-byte block every 19.8 ns (7.9 cycles). Jumbo
+    frames come closest to this.
+  - A read holds its eight cells from its pick until its burst is unpacked.
+    That is the 500 ns read latency plus 100 ns (40 cycles) for the rest: 2
+    cycles to ``ARVALID``, waits on ``ARREADY``, four R beats with 20% gaps
+    behind other bursts on the R channel, landing, in-order release,
+    unpacking and writer 1.
+  - 600 ns over 19.8 ns is 30.3, so 31 reads (248 cells) must be in flight.
+  - ``cells`` also holds the frame that writer 1 is building, up to one
+    maximum frame (144 cells), because local TX starts a frame only once it
+    is complete.
+
+  144 + 248 = 392 cells, which we round up to 400 (32 reads, enough for
+  635 ns). The reset value of 480 gives 42 reads. The figure is measured by
+  the spill bench tests ``refill_alone_9212`` and ``refill_alone_mix``.
 
 Per-class guarantee
   Each class whose ring is not caught up keeps cells of pool B for its own
@@ -247,30 +291,34 @@ Per-class guarantee
   fixed when the ring first takes data, that is in the first cycle in which
   the class is not caught up:
 
-  ``G[c] = min(152, cells + resv + max(0, avail − 148))``
+  ``G[c] = min(152, cells + resv + max(0, avail − RESERVE_CELLS))``
 
   The class's own cells and reservations count towards it. When they are
   released the unused guarantee grows by the same amount, which leaves
   ``avail`` unchanged, so a class that spills with 152 cells or more in pool
-  B still keeps a full guarantee. Only free
-  cells beyond one maximum frame and four cells of slack can be added, because
-  admission can start an ingress frame before the claim reaches
-  ``o_avail_cells``. One class claims in a cycle, and a claim is taken off
-  ``avail`` like a read, so two claims never count the same cells. ``G[c]``
-  then holds until the ring is caught up again. Since the unused guarantee is
-  part of ``o_pb_resv``, pool B's free cells never fall below its reservations
-  (review case R5). A read inside the guarantee needs no ``avail`` test,
+  B still keeps a full guarantee. Only free cells beyond ``RESERVE_CELLS`` in
+  the unit's view can be added. After a claim that view is still at least
+  ``RESERVE_CELLS``, the room admission needs for a frame to pool B while a
+  class spills, so the claims that admission and the spill unit can still
+  make without seeing each other are exactly the ones the ``RESERVE_CELLS``
+  floor counts (register map). One class claims in a cycle, and a claim is
+  taken off ``avail`` like a read, so two claims never count the same cells.
+  ``G[c]`` then holds until the ring is caught up again.
+
+  Pool B's free cells less every reservation (its ``o_avail_cells``, in which
+  the unused guarantees are part of ``o_pb_resv``) are therefore zero or more
+  on every cycle (review cases R5 and M4). Pool B asserts this. A read inside
+  the guarantee needs no ``avail`` test,
   because it only turns 8 cells of the class's own unused guarantee into a
   read reservation. A class that starts spilling while pool B is held by
   other classes gets a smaller guarantee, or none, and refills under the
   ``avail`` rule until its ring is caught up.
 
-  The effective refill limit is
-  ``max(REFILL_CELLS[c], 152)``, so 152 is the smallest value the register
-  block should accept. ``SPILL_CELLS[c]`` must lie above the effective refill
-  limit, because refill and drain-through fill pool B up to that limit, and a
-  class whose refilled cells reach its spill threshold enters spill mode again
-  at its next SOF. Paused classes therefore cannot take the cells guaranteed
+  The guarantee is what a class needs to make progress (one maximum frame and
+  one block), not what it needs for line rate, which is the refill target
+  above. ``SPILL_CELLS[c]`` must lie above the refill limit, because refill
+  and drain-through fill pool B up to that limit, and a class whose refilled
+  cells reach its spill threshold enters spill mode again at its next SOF. Paused classes therefore cannot take the cells guaranteed
   to a class that is not paused and stall its refill.
 
 Tracker and unpacker
@@ -338,8 +386,8 @@ Hand-over bound
   the entry rule fires at that SOF, the previous hand-over of the class has
   not joined, the room test with the join cell fails, or the SOF is dropped.
   The ring reaches the near condition under sustained line-rate input only
-  when the class may keep enough reads in flight, which needs
-  ``REFILL_CELLS[c]`` of about 400 or more (the reset value is 480).
+  when the class may keep enough reads in flight, which every accepted
+  ``REFILL_CELLS[c]`` allows (refill target above).
   ``o_spill_mode`` falls one cycle after that SOF.
 
 Staged frames of the class
