@@ -6,7 +6,9 @@ in it, working concrete cases through it step by step. A second review of the
 plan added cases S1 to S6, the review of the spill exit by hand-over added H1
 to H10, and a review of the counter store (one register file with per-counter
 deltas and a fold pipeline) added C1 to C7. A review of the near rule (M1),
-the epoch boundary and the staged frames at the switch added N1 to N8. Each row gives the failing case,
+the epoch boundary and the staged frames at the switch added N1 to N8, and
+the review of the pool B claims and the register limits added SP1 to SP4
+next to L1 to L3, which were found by reasoning. Each row gives the failing case,
 its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
@@ -447,6 +449,96 @@ bench's ``tests.txt``.
        ``RESERVE_CELLS`` floor covers the two writers' claims in that window
        but not a guarantee claim
      - high
-     - Open. Taking a guarantee only from the free cells beyond
-       ``RESERVE_CELLS`` would leave the floor to the claims in flight
-     - Not reached in simulation
+     - A guarantee takes only free cells beyond ``RESERVE_CELLS`` and 10 more
+       in the spill unit's view (SP1), so after a claim the unit's view still
+       holds the room admission needs, and the ``RESERVE_CELLS`` floor covers
+       the claims that follow in the window. Pool B asserts that its free
+       cells less every reservation (``o_avail_cells``) stay at zero or above,
+       and the top binds the same property
+     - Spill bench ``guarantee_reserve_part``, ``guarantee_reserve_none``,
+       ``guarantee_reserve_full`` (the claim rule); assertion
+       ``a_avail_floor`` of pool B and ``p_avail_floor`` bound at the top, in
+       every cell and top test
+   * - L1
+     - Found by reasoning. With ``SEG_COUNT`` 1 a ring that fills its only
+       segment never releases it, because a release waits for the successor
+       lookup. With all eight classes spilling, an area of 8 segments or fewer
+       lets every class fill its only segment, and every later spilled frame
+       is dropped for good
+     - high
+     - ``SEG_COUNT`` writes below 9 (one segment per class and one more) are
+       refused with ``PSLVERR``. With 9, a segment is free or held ready, or
+       some class holds two and frees the older one once its reads pass it
+     - Spill bench ``seg_min_eight`` (with 8 segments its second round
+       delivers no frame, with 9 every class delivers); regs bench
+       ``map_limits``
+   * - L2
+     - Row N8 restated. With ``REFILL_CELLS`` at 152 one class refilling
+       alone keeps at most 19 reads in flight, about 77 Gb/s at 500 ns, so a
+       class under sustained line rate never catches up
+     - high
+     - ``REFILL_CELLS`` below 448 is refused: 36 reads of 8 cells (700 ns at
+       one block every 19.84 ns) and 160 cells in pool B. The spill notes give
+       the derivation (refill target)
+     - Spill bench ``refill_alone_9212`` (local TX modelled at 0.5 cells a
+       cycle), ``refill_alone_mix``; regs bench ``map_limits``
+   * - L3
+     - Found by reasoning. Pool B counts a writer-1 cell as used three cycles
+       before ``o_pb_resv`` drops its reservation, so ``o_avail_cells`` can
+       show 3 cells fewer than the claims leave
+     - low
+     - The ``RESERVE_CELLS`` floor counts these 3 cells and rises from 314 to
+       317, so the asserted ``o_avail_cells`` itself stays at zero or above
+     - Assertions ``a_avail_floor`` and ``p_avail_floor``
+   * - SP1
+     - ``RESERVE_CELLS`` 317 and both views at 328. Admission sends five
+       one-beat hand-over frames and a jumbo frame (155 cells) while class 6's
+       ring first takes data and claims the 11 cells above ``RESERVE_CELLS``,
+       and class 7 drains 151 cells through and issues two reads. Pool B ends
+       5 cells below its reservations, 10 with the floor's lag terms
+     - medium
+     - A guarantee takes only cells beyond ``RESERVE_CELLS`` plus 10, the
+       one-beat frames and join cells admission can send ahead of its
+       maximum frame in the window (reviewer's first fix). The floor stays 317
+     - Spill bench ``guarantee_reserve_*`` (claim with the margin);
+       assertions ``a_avail_floor`` and ``p_avail_floor``; no directed test
+       of the window
+   * - SP2
+     - Reset values. Local TX pauses classes 0 to 6, which hold pool B, and
+       classes 6 and 7 spill by the pool-low rule, so class 7, which is not
+       paused, gets no guarantee. Paused class 6 keeps refilling outside its
+       guarantee and takes every cell class 7 frees, so class 7 stops until
+       the pauses end (S2 again)
+     - high
+     - A class whose local TX is paused reads only inside its guarantee and
+       drains nothing through (``i_tx_paused``, reviewer's fix a). The
+       reviewer's fix b, a full guarantee below ``RESERVE_CELLS`` with 152
+       cells more in the floor, was not taken, because it would raise the
+       floor to 479, above the reset value, and fix a closes the case
+     - Every spill bench test with a paused class runs under the rule
+       (``guarantee_cap``, ``refill_limit``, the held rings); no directed
+       test of the case yet
+   * - SP3
+     - The refill target left out the cells of the next frame that writer 1
+       adds while the completed frame waits for its dequeue. In the spill
+       bench, with local TX at line rate, one class fell just short of line
+       rate at 400 cells
+     - medium
+     - The target counts 16 cells for them and 200 ns beyond the read
+       latency, and the floor is 448. The reviewer's count of one read fewer
+       under the strict compare was not taken: with 144 cells the 32nd read
+       is issued at 392 cells, below 400
+     - Spill bench ``refill_alone_9212`` at 448 (probe runs reached line
+       rate at 416 and 448 and fell short at 400)
+   * - SP4
+     - ``SEG_COUNT`` 9 is accepted with the reset pool limit of 62 MB, and a
+       lossless class whose ring passes about nine segments loses spilled
+       frames
+     - low
+     - The register map states the lossless rule ``SEG_COUNT`` ≥
+       ``ceil(S2L_POOL_LIMIT × 256 / (248 × 65,536)) + 17`` (994 at reset),
+       and the interface specification makes the no-drop promise depend on
+       it. The block does not check it, because the two registers are written
+       separately
+     - Not a test matter; ``seg_min_eight`` runs below the rule and counts
+       its drops

@@ -133,7 +133,10 @@ Transmit ports
 - Within one class of one direction, frames leave in the order they arrived.
   Between classes the order is set by the scheduler and is otherwise free.
 - A frame of a lossless class is never dropped after admission, so each is
-  transmitted exactly once. A lossless frame is dropped at admission only when
+  transmitted exactly once, provided the HBM ring area is sized for the deep
+  buffer's pool limit as the register map states (``SEG_COUNT``). In a
+  smaller area a spilled frame can be dropped for want of a segment, which is
+  counted (``SEG_DROP_FRAMES``) and raises an interrupt cause. A lossless frame is dropped at admission only when
   no buffer can take it (an overrun), which is counted and raises an interrupt
   cause.
 - PFC frames of our own are inserted between frames, ahead of any waiting data
@@ -228,7 +231,7 @@ Where requests meet
        a ring's first data (its refill guarantee) within a few cycles
      - Each is decided on a pool B count a few cycles old. Pool B's free cells
        less every reservation stay at zero or above, because the guarantee
-       takes only cells beyond ``RESERVE_CELLS`` and the floor of
+       takes only cells beyond ``RESERVE_CELLS`` plus 10 and the floor of
        ``RESERVE_CELLS`` covers the other claims (deep path section). The
        guarantee can then be smaller, down to the class's own cells
 

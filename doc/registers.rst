@@ -43,20 +43,28 @@ cases:
 - a write to ``SEG_COUNT`` below a segment that the spill unit may still hand
   out or hold, as given in the field notes below;
 - a write that would leave a checked field out of its range, as given in the
-  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 400,
+  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 448,
   ``RESERVE_CELLS`` below 317, an alpha code above 9, ``LOCAL_RATE`` of 3,
   ``SEG_COUNT`` below 9 or above 1,024).
 
-The 400-cell floor of ``REFILL_CELLS`` lets one class refilling alone keep up
-with line rate at 500 ns reads and 20% AXI backpressure: 31 reads of 8 cells
-in flight and one maximum frame in pool B (deep path section, refill target).
+The 448-cell floor of ``REFILL_CELLS`` lets one class refilling alone keep up
+with line rate at 500 ns reads and 20% AXI backpressure: 36 reads of 8 cells
+in flight and one maximum frame and 16 cells in pool B (deep path section,
+refill target).
 Software must also keep every ``REFILL_CELLS[c]`` below its
 ``SPILL_CELLS[c]``, which the block does not check because the two are written
 separately.
 
 The 9-segment floor of ``SEG_COUNT`` is one segment for each class and one
 more. Below it, eight spilling classes can each fill their only segment and
-wait for another for good (deep path section, segment count).
+wait for another for good (deep path section, segment count). An area that
+small prevents a hang, not drops. A ring of ``b`` bytes of records spans at
+most ``ceil(b × 256 / 248 / 65,536) + 1`` segments, and one more segment is
+held ready, so no spilled frame is dropped for want of a segment while
+``SEG_COUNT`` is at least ``ceil(S2L_POOL_LIMIT × 256 / (248 × 65,536)) + 17``.
+That is 994 for the reset pool limit of 62,000,000 bytes, which the reset
+value of 1,024 meets. Software must keep to this for lossless classes, and the
+block does not check it because the two registers are written separately.
 
 The 317-cell floor of ``RESERVE_CELLS`` covers two writers of pool B that
 claim cells against an ``o_avail_cells`` a few cycles old. ``adm_s2l`` decides
@@ -82,8 +90,10 @@ unit fall together. Admission tests
 and also while ``enable`` is clear and a class is still spilling or waiting
 for its join, so this holds in both states. The
 refill guarantee that a class claims when its ring starts to fill takes only
-cells beyond ``RESERVE_CELLS`` in the spill unit's view, so it leaves the
-floor to the claims above and needs no room of its own. Pool B's free cells
+cells beyond ``RESERVE_CELLS`` and 10 more in the spill unit's view (the
+one-beat frames and join cells admission can send in the window when it finds
+more room than the floor), so it leaves the floor to the claims above and
+needs no room of its own. Pool B's free cells
 less every reservation, the unused guarantees included, are zero or more on
 every cycle.
 
@@ -548,7 +558,7 @@ Deep path registers
 - A class spills when its pool B cells reach ``SPILL_CELLS[c]`` or pool B's
   free cells less reservations fall below ``RESERVE_CELLS``. Its refill reads
   stop while its pool B cells plus reservations reach ``REFILL_CELLS[c]``.
-  ``REFILL_CELLS`` values below 400 and ``RESERVE_CELLS`` values below 317
+  ``REFILL_CELLS`` values below 448 and ``RESERVE_CELLS`` values below 317
   are refused.
 - A partly filled HBM block is written out after ``flush_cycles`` cycles
   without a new record of its class.

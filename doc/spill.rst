@@ -231,10 +231,11 @@ all of these hold:
 - a tag is free (at most 64 reads are outstanding);
 - ``cells + resv < max(REFILL_CELLS[c], 152)``, where ``cells`` is
   ``i_pb_main_cells[c]`` and ``resv`` the class's own outstanding
-  reservation (the register block accepts only targets of 400 or more, so at
+  reservation (the register block accepts only targets of 448 or more, so at
   the block's ports the limit is ``REFILL_CELLS[c]``);
 - the pool B rule: either the class is inside its guarantee
-  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 12``.
+  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 12`` and local TX
+  does not pause the class (``i_tx_paused[c]`` clear).
 
 ``cells`` counts the class list alone. The side run of a class that is handing
 over cannot be read before the join, and the join waits for the class's refill,
@@ -262,28 +263,34 @@ read reaches the tracker and the address queue one cycle after the pick, so
 
 Refill target
   Because reads reserve eight cells whatever they carry, one class can keep at
-  most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight. The smallest target
-  the register block accepts is 400 cells, sized so that one class refilling
-  alone keeps up with line rate at 500 ns reads and 20% AXI backpressure, for
-  any frame mix:
+  most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight, counting the read
+  that the strict compare still lets through. The smallest target the
+  register block accepts is 448 cells, sized so that one class refilling alone
+  keeps up with line rate at 500 ns reads and 20% AXI backpressure, for any
+  frame mix:
 
   - A record takes ``8 + roundup8(len)`` bytes, never more than the frame's
     ``len + 24`` wire bytes, so at 100 Gb/s a class needs at most 12.5 GB/s
-    of record lanes, one 248-byte block every 19.8 ns (7.9 cycles). Jumbo
+    of record lanes, one 248-byte block every 19.84 ns (7.94 cycles). Jumbo
     frames come closest to this.
-  - A read holds its eight cells from its pick until its burst is unpacked.
-    That is the 500 ns read latency plus 100 ns (40 cycles) for the rest: 2
-    cycles to ``ARVALID``, waits on ``ARREADY``, four R beats with 20% gaps
-    behind other bursts on the R channel, landing, in-order release,
-    unpacking and writer 1.
-  - 600 ns over 19.8 ns is 30.3, so 31 reads (248 cells) must be in flight.
-  - ``cells`` also holds the frame that writer 1 is building, up to one
-    maximum frame (144 cells), because local TX starts a frame only once it
-    is complete.
+  - A read holds its eight cells from its pick until its burst is unpacked:
+    the 500 ns read latency, then 2 cycles to ``ARVALID``, waits on
+    ``ARREADY``, four R beats with 20% gaps behind other bursts on the R
+    channel, landing, in-order release, unpacking and writer 1. We allow
+    200 ns for all but the read latency, so 700 ns over 19.84 ns needs 36
+    reads (288 cells) in flight.
+  - ``cells`` holds the frame that writer 1 has completed and local TX is
+    reading, up to one maximum frame (144 cells), because local TX starts a
+    frame only once it is complete. Writer 1 meanwhile adds cells of the next
+    frame at up to 0.49 a cycle, and from the last cell's write to the
+    dequeue (the append, ``o_class_ready`` and the scheduler) we allow 30
+    cycles, so 16 cells more.
 
-  144 + 248 = 392 cells, which we round up to 400 (32 reads, enough for
-  635 ns). The reset value of 480 gives 42 reads. The figure is measured by
-  the spill bench tests ``refill_alone_9212`` and ``refill_alone_mix``.
+  With 160 cells in pool B the 36th read is issued at 160 + 280 = 440 cells,
+  below 448. In the spill bench (``refill_alone_9212``, local TX modelled at
+  0.5 cells a cycle) one class kept up with line rate at 416 cells and fell
+  just short at 400, so 448 leaves four reads (about 80 ns) over the least
+  target that passed there. The reset value of 480 gives 40 reads.
 
 Per-class guarantee
   Each class whose ring is not caught up keeps cells of pool B for its own
@@ -291,19 +298,22 @@ Per-class guarantee
   fixed when the ring first takes data, that is in the first cycle in which
   the class is not caught up:
 
-  ``G[c] = min(152, cells + resv + max(0, avail − RESERVE_CELLS))``
+  ``G[c] = min(152, cells + resv + max(0, avail − RESERVE_CELLS − 10))``
 
   The class's own cells and reservations count towards it. When they are
   released the unused guarantee grows by the same amount, which leaves
   ``avail`` unchanged, so a class that spills with 152 cells or more in pool
-  B still keeps a full guarantee. Only free cells beyond ``RESERVE_CELLS`` in
-  the unit's view can be added. After a claim that view is still at least
-  ``RESERVE_CELLS``, the room admission needs for a frame to pool B while a
-  class spills, so the claims that admission and the spill unit can still
-  make without seeing each other are exactly the ones the ``RESERVE_CELLS``
-  floor counts (register map). One class claims in a cycle, and a claim is
-  taken off ``avail`` like a read, so two claims never count the same cells.
-  ``G[c]`` then holds until the ring is caught up again.
+  B still keeps a full guarantee. Only free cells beyond ``RESERVE_CELLS``
+  and 10 more in the unit's view can be added. ``RESERVE_CELLS`` is the room
+  admission needs for a frame to pool B while a class spills, and the floor of
+  ``RESERVE_CELLS`` counts the claims that admission and the spill unit can
+  make without seeing each other when pool B starts the window at that room
+  (register map). With more room, admission can also send up to five one-beat
+  frames, each with a join cell, ahead of its maximum frame in the same
+  window, and those 10 cells must not be claimed by a guarantee as well. One
+  class claims in a cycle, and a claim is taken off ``avail`` like a read, so
+  two claims never count the same cells. ``G[c]`` then holds until the ring is
+  caught up again.
 
   Pool B's free cells less every reservation (its ``o_avail_cells``, in which
   the unused guarantees are part of ``o_pb_resv``) are therefore zero or more
@@ -318,8 +328,16 @@ Per-class guarantee
   one block), not what it needs for line rate, which is the refill target
   above. ``SPILL_CELLS[c]`` must lie above the refill limit, because refill
   and drain-through fill pool B up to that limit, and a class whose refilled
-  cells reach its spill threshold enters spill mode again at its next SOF. Paused classes therefore cannot take the cells guaranteed
-  to a class that is not paused and stall its refill.
+  cells reach its spill threshold enters spill mode again at its next SOF.
+
+  A class that spills by the pool-low part of the entry rule finds no cells
+  beyond ``RESERVE_CELLS`` and gets a guarantee of its own cells only. While
+  local TX pauses a class (``i_tx_paused[c]``, the local pause state that
+  ``PAUSE.local_pause`` shows), the class therefore reads only inside its
+  guarantee and drains nothing through, because cells it took beyond its
+  guarantee would stay in pool B for the whole pause. Paused classes cannot
+  take the free cells that a class which is not paused refills from, and
+  they cannot take the cells guaranteed to it.
 
 Tracker and unpacker
 ~~~~~~~~~~~~~~~~~~~~
@@ -404,7 +422,8 @@ Staged frames of the class
   - its epoch equals ``i_pb_epoch`` of its class;
   - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
     ``avail ≥ ceil(len/64) + 12``, with ``cells`` and ``avail`` as in the
-    refill rule (8 of the 12 cells are for a read issued in the same cycle).
+    refill rule (8 of the 12 cells are for a read issued in the same cycle);
+  - local TX does not pause its class (``i_tx_paused[c]`` clear).
 
   It reserves its cells while it is written, and its charge is returned at its
   append like any refilled frame.
