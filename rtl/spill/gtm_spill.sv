@@ -24,6 +24,7 @@ module gtm_spill
     input  gtm_frame_evt_t                                   i_pb_append,
     input  logic signed    [    AVAIL_W-1:0]                 i_pb_avail,
     input  logic           [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_pb_main_cells,
+    input  logic           [NUM_CLASSES-1:0]                 i_tx_paused,      // local TX pauses
     output logic           [ CELL_CNT_W-1:0]                 o_pb_resv,
 
     // SPILL EXIT BY HAND-OVER
@@ -405,6 +406,8 @@ module gtm_spill
       .i_rst_n           (i_rst_n),
       .i_hbm_base        (i_cfg.hbm_base),
       .i_refill_cells    (refill_cells),
+      .i_reserve_cells   (i_cfg.reserve_cells),
+      .i_tx_paused       (i_tx_paused),
       .i_commit          (read_limit),
       .i_first_valid     (first_valid),
       .i_first_cls       (first_cls),

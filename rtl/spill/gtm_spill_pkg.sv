@@ -18,6 +18,7 @@ package gtm_spill_pkg;
   localparam int BLOCK_CELLS = 8;  // most cells one block can complete
   localparam int GUARANTEE_CELLS = MAX_FRAME_CELLS + BLOCK_CELLS;
   localparam int AVAIL_SLACK = 4;  // covers AVAIL_LAT
+  localparam int CLAIM_MARGIN = 10;  // one-beat frames and join cells admission sends unseen
   localparam int FAIL_ENTRIES = 4;
 
   // Position in a class's ring: block number and lane 1 to 31

@@ -7,6 +7,8 @@ module gtm_spill_rd
     input logic                                   i_rst_n,
     input logic [ HBM_ADDR_W-1:0]                 i_hbm_base,
     input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] i_refill_cells,
+    input logic [ CELL_CNT_W-1:0]                 i_reserve_cells,
+    input logic [NUM_CLASSES-1:0]                 i_tx_paused,      // local TX pauses the class
 
     // RING STATE
     input  gtm_spill_pos_t [NUM_CLASSES-1:0] i_commit,
@@ -69,6 +71,9 @@ module gtm_spill_rd
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] late_r;  // change of last cycle not yet in resv_r
 
   // ELIGIBILITY
+  // A class paused on local TX reads only inside its guarantee and drains
+  // nothing through, because cells it took would sit in pool B for the
+  // whole pause while a class that is not paused may need them.
   // The class conditions are registered, so they are a cycle old at the
   // pick. Only the class's own read clears its data or segment condition, and
   // its use grows through its own reads (drain-through needs its ring caught
@@ -82,6 +87,7 @@ module gtm_spill_rd
   logic [NUM_CLASSES-1:0] data_r;  // unread data and its segment known
   logic [NUM_CLASSES-1:0] below_r;  // below the class's refill limit
   logic [NUM_CLASSES-1:0] inside_r;  // inside the class's guarantee
+  logic [NUM_CLASSES-1:0] paused_r;
   logic [NUM_CLASSES-1:0] room_ok;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_now;
   logic [NUM_CLASSES-1:0] eligible;
@@ -103,10 +109,13 @@ module gtm_spill_rd
       used[c]          = AVAIL_W'(i_pb_class_cells[c]) + resv_now[c];
       has_data[c]      = (rpos_r[c] != i_commit[c]);
       need_look[c]     = has_data[c] && !rseg_ok_r[c];
-      room_ok[c]       = below_r[c] && (inside_r[c] || pool_ok);
+      room_ok[c]       = below_r[c] && (inside_r[c] || (pool_ok && !paused_r[c]));
       eligible[c]      = data_r[c] && room_ok[c];
       o_class_room[c]  = (limit_r[c] - resv_now[c]) - AVAIL_W'(i_pb_class_cells[c]);
       o_refill_held[c] = (AVAIL_W'(i_pb_class_cells[c]) + AVAIL_W'(BLOCK_CELLS) >= limit_r[c]);
+      if (paused_r[c]) begin
+        o_class_room[c] = '0;
+      end
     end
   end
 
@@ -114,10 +123,11 @@ module gtm_spill_rd
   // A class's guarantee is fixed when its ring first takes data, at the
   // cells it then uses plus the free cells it may claim, up to 152 in all.
   // A class already past 152 keeps all 152, because its own cells free them.
-  // A maximum frame is left out of the claim, because admission can start an
-  // ingress frame before the claim reaches o_avail_cells. One class claims a
-  // cycle, and the unit's own window takes the claim off avail from the next
-  // cycle on, as it does for a read.
+  // Only cells beyond RESERVE_CELLS and CLAIM_MARGIN are claimed, because
+  // admission and the unit's own reads and drain-through frames can still
+  // claim those before they see the guarantee. One class claims a cycle, and
+  // the unit's own window takes the claim off avail from the next cycle on,
+  // as it does for a read.
   logic [NUM_CLASSES-1:0] granted_r;  // guarantee fixed while the ring is active
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] cap_r;  // cells + resv the guarantee covers
   logic [CLASS_W-1:0] claim_cls;
@@ -135,7 +145,8 @@ module gtm_spill_rd
         claim_any = 1'b1;
       end
     end
-    claim_room = (AVAIL_W + 1)'(avail) - (AVAIL_W + 1)'(MAX_FRAME_CELLS + AVAIL_SLACK);
+    claim_room = (AVAIL_W + 1)'(avail) - (AVAIL_W + 1)'(i_reserve_cells)
+               - (AVAIL_W + 1)'(CLAIM_MARGIN);
     claim_want  = (used[claim_cls] < AVAIL_W'(GUARANTEE_CELLS))
                   ? AVAIL_W'(GUARANTEE_CELLS) - used[claim_cls] : '0;
     claim_cells = '0;
@@ -163,7 +174,9 @@ module gtm_spill_rd
       data_r   <= '0;
       below_r  <= '0;
       inside_r <= '0;
+      paused_r <= '0;
     end else begin
+      paused_r <= i_tx_paused;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         data_r[c]   <= has_data[c] && rseg_ok_r[c];
         below_r[c]  <= (used[c] < limit_r[c]);

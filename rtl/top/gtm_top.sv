@@ -421,6 +421,7 @@ module gtm_top
       .i_pb_append    (pb_wr1_append),
       .i_pb_avail     (pb_avail),
       .i_pb_main_cells(pb_main_cells),
+      .i_tx_paused    (local_pause),
       .o_pb_resv      (pb_refill_resv),
       .o_caught_up    (spill_caught),
       .i_adm_epoch    (spill_epoch),

@@ -59,6 +59,7 @@ module tb_spill;
   logic [NUM_CLASSES-1:0]                 pb_epoch;
   logic [NUM_CLASSES-1:0]                 pb_join;
   logic [CELL_CNT_W-1:0]                  pb_resv;
+  logic [NUM_CLASSES-1:0]                 tx_paused = '0;  // egress pauses of the pool model
   logic                                   w0_valid = 1'b0;
   gtm_beat_t                              w0_beat = '0;
   logic [SEG_CNT_W-1:0]                   seg_used;
@@ -112,6 +113,7 @@ module tb_spill;
     .i_pb_append      (pb_append),
     .i_pb_avail       (pb_avail),
     .i_pb_main_cells  (pb_main_cells),
+    .i_tx_paused      (tx_paused),
     .o_pb_resv        (pb_resv),
     .o_caught_up      (caught_up),
     .i_adm_epoch      (adm_epoch),
@@ -682,6 +684,11 @@ module tb_spill;
       default: return 1'b0;
     endcase
   endfunction
+
+  // Egress pauses of the pool model are the unit's local TX pauses
+  always @(posedge clk) begin
+    tx_paused <= u_pool.egress_paused;
+  end
 
   always @(posedge clk) begin
     gtm_beat_t beat;
@@ -1442,6 +1449,7 @@ module tb_spill;
   // TESTS
   `include "tb_spill_tests.svh"
   `include "tb_spill_tests_faults.svh"
+  `include "tb_spill_limit_tests.svh"
 
   initial begin
     int seed;

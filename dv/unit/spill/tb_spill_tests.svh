@@ -910,6 +910,6 @@
       "random_1":           test_random();
       "random_2":           test_random();
       "random_3":           test_random();
-      default:              fail($sformatf("unknown test '%s'", name));
+      default:              run_limit_test(name);
     endcase
   endtask
