@@ -19,6 +19,7 @@ LIMITS = {
     "GTM_REFILL_CELLS_MIN": "REFILL_CELLS_MIN",
     "GTM_RESERVE_CELLS_MIN": "RESERVE_CELLS_MIN",
     "GTM_ALPHA_CODE_MAX": "ALPHA_CODE_MAX",
+    "GTM_SEG_COUNT_MIN": "SEG_COUNT_MIN",
     "GTM_SEG_COUNT_MAX": "SEG_COUNT_MAX",
 }
 # Plain constants of the programming model, compared with these values

@@ -231,9 +231,10 @@
 #define GTM_REFILL_CELLS_REFILL_CELLS_MASK      0x1FFFu
 
 /* Limits checked on a write */
+#define GTM_SEG_COUNT_MIN                       9u
 #define GTM_SEG_COUNT_MAX                       1024u
-#define GTM_REFILL_CELLS_MIN                    152u
-#define GTM_RESERVE_CELLS_MIN                   314u
+#define GTM_REFILL_CELLS_MIN                    448u
+#define GTM_RESERVE_CELLS_MIN                   317u
 
 /* STATUS */
 #define GTM_PAUSE                               0x0600u

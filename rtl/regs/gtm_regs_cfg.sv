@@ -209,7 +209,7 @@ module gtm_regs_cfg
       ADDR_SEG_COUNT: begin
         current = 32'(cfg_r.spill.seg_count);
         merged = merge_strobe(current, i_wdata, i_strb);
-        refused = spilling || (merged[SEG_CNT_W-1:0] == '0)
+        refused = spilling || (merged[SEG_CNT_W-1:0] < SEG_CNT_W'(SEG_COUNT_MIN))
                   || (merged[SEG_CNT_W-1:0] > SEG_CNT_W'(SEG_COUNT_MAX))
                   || (merged[SEG_CNT_W-1:0] < i_status.seg_high);
         if (i_wr_en && !refused) begin
@@ -368,6 +368,17 @@ module gtm_regs_cfg
     return ok;
   endfunction
 
+  function automatic logic refill_ok(input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] cells);
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (cells[c] < CELL_CNT_W'(REFILL_CELLS_MIN)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // REGISTERS
   // Fields without a register (l2s span_km and hdrm_extra, s2l headroom, the
   // hbm_base bits below a segment) keep their zero reset value because no
@@ -400,9 +411,12 @@ module gtm_regs_cfg
       (cfg_r.local_rate <= RATE_100G)
       && (cfg_r.local_port.pause_time >= PAUSE_TIME_W'(PAUSE_TIME_MIN))
       && (cfg_r.span_port.pause_time >= PAUSE_TIME_W'(PAUSE_TIME_MIN))
-      && (cfg_r.spill.seg_count != '0)
+      && (cfg_r.spill.seg_count >= SEG_CNT_W'(SEG_COUNT_MIN))
       && (cfg_r.spill.seg_count <= SEG_CNT_W'(SEG_COUNT_MAX))
-      && alpha_ok(
+      && (cfg_r.spill.reserve_cells >= CELL_CNT_W'(RESERVE_CELLS_MIN))
+      && refill_ok(
+        cfg_r.spill.refill_cells
+    ) && alpha_ok(
         cfg_r.l2s.alpha
     ) && alpha_ok(
         cfg_r.s2l.alpha

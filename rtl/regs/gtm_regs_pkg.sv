@@ -206,9 +206,10 @@ package gtm_regs_pkg;
 
   // WRITE LIMITS
   localparam int PAUSE_TIME_MIN = 512;
-  localparam int REFILL_CELLS_MIN = 152;  // one maximum frame and one block's worst case
-  localparam int RESERVE_CELLS_MIN = 314;  // admission and spill claims on one stale pool B count
+  localparam int REFILL_CELLS_MIN = 448;  // one class refilling alone at line rate, 500 ns reads
+  localparam int RESERVE_CELLS_MIN = 317;  // admission and spill claims on one stale pool B count
   localparam int ALPHA_CODE_MAX = 9;
+  localparam int SEG_COUNT_MIN = 9;  // one segment per class and one to move on
   localparam int SEG_COUNT_MAX = 1024;
 
   // RESET CONFIGURATION

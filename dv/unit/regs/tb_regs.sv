@@ -265,9 +265,9 @@ module tb_regs;
         for (int c = 0; c < CLASSES; c++) if (value[4*c+:4] > 9) return 1'b0;
         return 1'b1;
       end
-      LIMIT_RESERVE:   return value[12:0] >= 314;
-      LIMIT_REFILL:    return value[12:0] >= 152;
-      LIMIT_SEG_COUNT: return value[10:0] >= 1 && value[10:0] <= 1024;
+      LIMIT_RESERVE:   return value[12:0] >= 317;
+      LIMIT_REFILL:    return value[12:0] >= 448;
+      LIMIT_SEG_COUNT: return value[10:0] >= 9 && value[10:0] <= 1024;
       default:         return 1'b1;
     endcase
   endfunction
@@ -778,8 +778,8 @@ module tb_regs;
     case (entry.limit)
       LIMIT_PAUSE:     return 32'($urandom_range(600, 450));
       LIMIT_RESERVE:   return 32'($urandom_range(340, 290));
-      LIMIT_REFILL:    return 32'($urandom_range(170, 140));
-      LIMIT_SEG_COUNT: return $urandom_range(3) == 0 ? 32'h0 : 32'($urandom_range(1030, 1000));
+      LIMIT_REFILL:    return 32'($urandom_range(470, 430));
+      LIMIT_SEG_COUNT: return $urandom_range(3) == 0 ? 32'($urandom_range(12, 0)) : 32'($urandom_range(1030, 1000));
       LIMIT_ALPHA: begin
         word_t value;
         for (int c = 0; c < CLASSES; c++) value[4*c+:4] = 4'($urandom_range(9 + ($urandom_range(7) == 0)));
@@ -1107,18 +1107,24 @@ module tb_regs;
       expect_refused("alpha merged code 15", 1'b1);
       apb_read(addr);
     end
-    apb_write(A_RESERVE_CELLS, 313);
-    expect_refused("RESERVE_CELLS 313", 1'b1);
     apb_write(A_RESERVE_CELLS, 314);
-    expect_refused("RESERVE_CELLS 314", 1'b0);
+    expect_refused("RESERVE_CELLS 314", 1'b1);
+    apb_write(A_RESERVE_CELLS, 316);
+    expect_refused("RESERVE_CELLS 316", 1'b1);
+    apb_write(A_RESERVE_CELLS, 317);
+    expect_refused("RESERVE_CELLS 317", 1'b0);
     apb_write(A_RESERVE_CELLS, 32'h2000);
     expect_refused("RESERVE_CELLS bit 13 only", 1'b1);
     apb_read(A_RESERVE_CELLS);
     for (int c = 0; c < CLASSES; c++) begin
-      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 151);
-      expect_refused("REFILL_CELLS 151", 1'b1);
       apb_write(A_REFILL_CELLS + addr_t'(4 * c), 152);
-      expect_refused("REFILL_CELLS 152", 1'b0);
+      expect_refused("REFILL_CELLS 152", 1'b1);
+      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 447);
+      expect_refused("REFILL_CELLS 447", 1'b1);
+      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 448);
+      expect_refused("REFILL_CELLS 448", 1'b0);
+      apb_write(A_REFILL_CELLS + addr_t'(4 * c), 32'h0000_0000, 4'h2);
+      expect_refused("REFILL_CELLS merged 0xC0", 1'b1);
       apb_read(A_REFILL_CELLS + addr_t'(4 * c));
     end
     apb_write(A_SEG_COUNT, 0);
@@ -1128,7 +1134,17 @@ module tb_regs;
     apb_write(A_SEG_COUNT, 32'h800);
     expect_refused("SEG_COUNT bit 11 only", 1'b1);
     apb_write(A_SEG_COUNT, 1);
-    expect_refused("SEG_COUNT 1", 1'b0);
+    expect_refused("SEG_COUNT 1", 1'b1);
+    apb_write(A_SEG_COUNT, 8);
+    expect_refused("SEG_COUNT 8", 1'b1);
+    apb_write(A_SEG_COUNT, 9);
+    expect_refused("SEG_COUNT 9", 1'b0);
+    apb_write(A_SEG_COUNT, 32'h0000_0500, 4'h1);
+    expect_refused("SEG_COUNT merged 0", 1'b1);
+    apb_write(A_SEG_COUNT, 32'h0000_0108, 4'h2);
+    expect_refused("SEG_COUNT merged 265", 1'b0);
+    apb_write(A_SEG_COUNT, 32'h0000_0008, 4'h1);
+    expect_refused("SEG_COUNT merged 264", 1'b0);
     apb_write(A_SEG_COUNT, 1024);
     expect_refused("SEG_COUNT 1024", 1'b0);
     apb_write(A_SEG_COUNT, 32'h0000_0500, 4'h2);
