@@ -452,13 +452,13 @@ bench's ``tests.txt``.
      - A guarantee takes only free cells beyond ``RESERVE_CELLS`` and 10 more
        in the spill unit's view (SP1), so after a claim the unit's view still
        holds the room admission needs, and the ``RESERVE_CELLS`` floor covers
-       the claims that follow in the window. Pool B asserts that its free
-       cells less every reservation (``o_avail_cells``) stay at zero or above,
-       and the top binds the same property
+       the claims that follow in the window. The top level asserts that pool
+       B's free cells less every reservation (``o_avail_cells``) stay at zero
+       or above, and the testbench binds the same property into pool B
      - Spill bench ``guarantee_reserve_part``, ``guarantee_reserve_none``,
        ``guarantee_reserve_full`` (the claim rule); assertion
-       ``a_avail_floor`` of pool B and ``p_avail_floor`` bound at the top, in
-       every cell and top test
+       ``a_pool_b_avail_floor`` of ``gtm_top`` and ``p_avail_floor`` bound
+       into pool B, in every top test
    * - L1
      - Found by reasoning. With ``SEG_COUNT`` 1 a ring that fills its only
        segment never releases it, because a release waits for the successor
@@ -489,7 +489,7 @@ bench's ``tests.txt``.
      - low
      - The ``RESERVE_CELLS`` floor counts these 3 cells and rises from 314 to
        317, so the asserted ``o_avail_cells`` itself stays at zero or above
-     - Assertions ``a_avail_floor`` and ``p_avail_floor``
+     - Assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``
    * - SP1
      - ``RESERVE_CELLS`` 317 and both views at 328. Admission sends five
        one-beat hand-over frames and a jumbo frame (155 cells) while class 6's
@@ -501,7 +501,7 @@ bench's ``tests.txt``.
        one-beat frames and join cells admission can send ahead of its
        maximum frame in the window (reviewer's first fix). The floor stays 317
      - Spill bench ``guarantee_reserve_*`` (claim with the margin);
-       assertions ``a_avail_floor`` and ``p_avail_floor``; no directed test
+       assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``; no directed test
        of the window
    * - SP2
      - Reset values. Local TX pauses classes 0 to 6, which hold pool B, and

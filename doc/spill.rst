@@ -317,7 +317,8 @@ Per-class guarantee
 
   Pool B's free cells less every reservation (its ``o_avail_cells``, in which
   the unused guarantees are part of ``o_pb_resv``) are therefore zero or more
-  on every cycle (review cases R5 and M4). Pool B asserts this. A read inside
+  on every cycle (review cases R5 and M4). The top level asserts this, and the
+  testbench binds the same property into pool B. A read inside
   the guarantee needs no ``avail`` test,
   because it only turns 8 cells of the class's own unused guarantee into a
   read reservation. A class that starts spilling while pool B is held by

@@ -483,4 +483,14 @@ module gtm_top
       .o_tx_beat    (lsched_beat)
   );
 
+  // ASSERTIONS
+  // Pool B's free cells less every reservation never fall below zero. The
+  // rule rests on admission and the spill unit together, so it is checked
+  // here rather than in pool B, whose own testbench drives reservations freely.
+`ifndef SYNTHESIS
+  a_pool_b_avail_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pb_avail >= 0)
+  else $error("gtm_top: pool B free cells less reservations fell to %0d", pb_avail);
+`endif
+
 endmodule

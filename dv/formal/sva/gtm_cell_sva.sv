@@ -19,6 +19,7 @@ module gtm_cell_sva
   input logic [NUM_CLASSES-1:0]                 o_epoch,
   input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] o_class_cells,
   input logic [CELL_CNT_W-1:0]                  o_free_cells,
+  input logic signed [AVAIL_W-1:0]              o_avail_cells,
   input logic [SCRAP_CNT_W-1:0]                 scrap_held,
   input logic                                   rd_rel_valid,
   input logic                                   scrap_rel_valid,
@@ -326,5 +327,13 @@ module gtm_cell_sva
   p_join_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_join & join_pend_r) == '0)
   else $error("gtm_cell_sva: join requested again before it was taken");
+
+  // POOL B RESERVATIONS
+  // Free cells less the ingress reservation, the spill unit's reservations
+  // and guarantees and the join cells never fall below zero
+  if (NUM_WRITERS > 1) begin : g_resv_floor
+    p_avail_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_avail_cells >= 0)
+    else $error("gtm_cell_sva: pool B free cells %0d less reservations fell to %0d", o_free_cells, o_avail_cells);
+  end
 
 endmodule

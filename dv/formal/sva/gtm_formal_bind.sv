@@ -48,6 +48,7 @@ bind gtm_cell gtm_cell_sva #(
   .o_epoch         (o_epoch),
   .o_class_cells   (o_class_cells),
   .o_free_cells    (o_free_cells),
+  .o_avail_cells   (o_avail_cells),
   .scrap_held      (scrap_held),
   .rd_rel_valid    (rd_rel_valid),
   .scrap_rel_valid (scrap_rel_valid),
