@@ -263,11 +263,10 @@ read reaches the tracker and the address queue one cycle after the pick, so
 
 Refill target
   Because reads reserve eight cells whatever they carry, one class can keep at
-  most ``(REFILL_CELLS[c] − cells) / 8`` reads in flight, counting the read
-  that the strict compare still lets through. The smallest target the
-  register block accepts is 448 cells, sized so that one class refilling alone
-  keeps up with line rate at 500 ns reads and 20% AXI backpressure, for any
-  frame mix:
+  most ``ceil((REFILL_CELLS[c] − cells) / 8)`` reads in flight. The smallest
+  target the register block accepts is 448 cells, sized so that one class
+  refilling alone keeps up with line rate at 500 ns reads and 20% AXI
+  backpressure, for any frame mix:
 
   - A record takes ``8 + roundup8(len)`` bytes, never more than the frame's
     ``len + 24`` wire bytes, so at 100 Gb/s a class needs at most 12.5 GB/s
