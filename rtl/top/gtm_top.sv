@@ -421,6 +421,7 @@ module gtm_top
       .i_pb_append    (pb_wr1_append),
       .i_pb_avail     (pb_avail),
       .i_pb_main_cells(pb_main_cells),
+      .i_tx_paused    (local_pause),
       .o_pb_resv      (pb_refill_resv),
       .o_caught_up    (spill_caught),
       .i_adm_epoch    (spill_epoch),
@@ -481,5 +482,15 @@ module gtm_top
       .i_tx_ready   (lsched_ready),
       .o_tx_beat    (lsched_beat)
   );
+
+  // ASSERTIONS
+  // Pool B's free cells less every reservation never fall below zero. The
+  // rule rests on admission and the spill unit together, so it is checked
+  // here rather than in pool B, whose own testbench drives reservations freely.
+`ifndef SYNTHESIS
+  a_pool_b_avail_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pb_avail >= 0)
+  else $error("gtm_top: pool B free cells less reservations fell to %0d", pb_avail);
+`endif
 
 endmodule
