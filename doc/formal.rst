@@ -563,6 +563,39 @@ joins and the cycles after them, but not the read of a side run, which
 comes at step 9 at the earliest. A run to depth 10 by hand spent 3.4 min on
 step 8 alone on a machine with a load of about 20.
 
+After the join test and ``a_join_after_append`` were added, the four tasks
+were run on a machine with a load of 10 to 15, some of them side by side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time
+     - Processor time
+   * - ``cell_handover_writer``
+     - proved, k-induction with k = 2
+     - 18 s
+     - 13 s
+   * - ``cell_handover_cover``
+     - every cover reached, ``c_join_held`` at step 4
+     - 270 s
+     - 149 s
+   * - ``cell_handover_order``
+     - bounded, depth 10
+     - 1,780 s (run at low priority)
+     - 706 s
+   * - ``cell_handover_conserve``
+     - bounded, depth 8
+     - 92 s
+     - 88 s
+
+The order task of the revision before the join test took 799 s of processor
+time on the same machine, so the test does not slow it down. Its wall time
+depends on the load, and at low priority it came within 20 s of the 1,800 s
+limit. ``cell_cell_progress``, whose joins are free, was proved again in
+614 s.
+
 Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
 passed steps 0 to 8 in 6 min and then spent 15 min on step 9 without
 finishing it on a machine with a load of about 20, and was stopped. ``abc
