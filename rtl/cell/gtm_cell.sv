@@ -528,6 +528,83 @@ module gtm_cell
              && ((wr0_main_class & wr1_open_r) == '0) && unwritten_distinct;
   end
 
+  // CELL PLACES
+  // A cell is free in its bank (bitmap or ready queue), one of the unwritten
+  // cells, read and on its way back, or waiting in the scrap record. Any
+  // other cell is held by a class, in its list, a side run or an open frame,
+  // and carries the class of its last write. No cell may be in two places,
+  // and every class count must equal the cells it holds. The vectors are
+  // kept per bank and per class, so that at 4096 cells the check runs on
+  // whole words and only the few queued places are marked one at a time.
+  localparam int PLACES = 2 * READY_DEPTH + TAILS + 2 + FRAME_CELLS;
+
+  logic [            1:0][BANK_CELLS-1:0]                 placed;
+  logic [            1:0][BANK_CELLS-1:0]                 placed_twice;
+  logic [NUM_CLASSES-1:0][           1:0][BANK_CELLS-1:0] class_cells_r;  // class of the last write
+  logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0]                 held_cells;
+  logic [     PLACES-1:0]                                 place_valid;
+  logic [     PLACES-1:0][     IDX_W-1:0]                 place_cell;
+  logic                                                   places_ok;
+  logic                                                   issue_held;
+
+  always_ff @(posedge i_clk) begin
+    if (push_go) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_cells_r[c][push_cell[0]][push_cell[IDX_W-1:1]] <=
+          (wr_go ? wr_beat.cls : join_class) == CLASS_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    // ready queues, tails, reads and scrap releases
+    place_valid = '0;
+    place_cell  = '0;
+    for (int k = 0; k < READY_DEPTH; k++) begin
+      place_valid[k] = k < int'(g_bank[0].u_alloc.rq_count_r);
+      place_cell[k] = {
+        g_bank[0].u_alloc.rq_mem_r[(int'(g_bank[0].u_alloc.rq_rd_ptr_r)+k)%READY_DEPTH], 1'b0
+      };
+      place_valid[READY_DEPTH+k] = k < int'(g_bank[1].u_alloc.rq_count_r);
+      place_cell[READY_DEPTH+k] = {
+        g_bank[1].u_alloc.rq_mem_r[(int'(g_bank[1].u_alloc.rq_rd_ptr_r)+k)%READY_DEPTH], 1'b1
+      };
+    end
+    for (int t = 0; t < TAILS; t++) begin
+      place_valid[2*READY_DEPTH+t] = 1'b1;
+      place_cell[2*READY_DEPTH+t]  = unwritten_cell[t];
+    end
+    place_valid[2*READY_DEPTH+TAILS]   = rd_rel_valid;
+    place_cell[2*READY_DEPTH+TAILS]    = rd_rel_cell;
+    place_valid[2*READY_DEPTH+TAILS+1] = scrap_rel_valid;
+    place_cell[2*READY_DEPTH+TAILS+1]  = scrap_rel_cell;
+    for (int k = 0; k < FRAME_CELLS; k++) begin
+      place_valid[PLACES-FRAME_CELLS+k] = k < int'(u_scrap.rel_cnt_r);
+      place_cell[PLACES-FRAME_CELLS+k]  = u_scrap.mem_r[(int'(u_scrap.rd_ptr_r)+k)%FRAME_CELLS];
+    end
+
+    placed[0]    = g_bank[0].u_alloc.bitmap_r;
+    placed[1]    = g_bank[1].u_alloc.bitmap_r;
+    placed_twice = '0;
+    for (int p = 0; p < PLACES; p++) begin
+      if (place_valid[p]) begin
+        placed_twice[place_cell[p][0]][place_cell[p][IDX_W-1:1]] =
+          placed_twice[place_cell[p][0]][place_cell[p][IDX_W-1:1]]
+          || placed[place_cell[p][0]][place_cell[p][IDX_W-1:1]];
+        placed[place_cell[p][0]][place_cell[p][IDX_W-1:1]] = 1'b1;
+      end
+    end
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      held_cells[c] = CELL_CNT_W'($countones(class_cells_r[c] & ~placed));
+    end
+    places_ok = (placed_twice == '0) && (held_cells == cells_r);
+  end
+
+  // Kept apart from the scan above, which then runs once a cycle
+  assign issue_held = !placed[rd_issue_cell[0]][rd_issue_cell[IDX_W-1:1]]
+                   && class_cells_r[rd_issue_class][rd_issue_cell[0]][rd_issue_cell[IDX_W-1:1]];
+
 `ifndef FORMAL
   initial begin
     assert (NUM_CELLS == (1 << IDX_W) && NUM_CELLS >= 32 && IDX_W <= CELL_IDX_W
@@ -542,6 +619,15 @@ module gtm_cell
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_go |-> ready_valid[alloc_bank])
   else $error("gtm_cell: no ready cell for a write");
+
+  a_cell_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) places_ok)
+  else $error("gtm_cell: a cell is in two places or a class count is off");
+
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> issue_held)
+  else
+    $error("gtm_cell: cell %0d read outside the list of class %0d", rd_issue_cell, rd_issue_class);
 
   if (HAS_WR1) begin : g_join_checks
     // A join never meets a writer-1 frame or a main writer-0 frame of its
@@ -619,6 +705,8 @@ module gtm_cell
     if (i_rst_n) begin
       assert (conserved);
       assert (!wr_go || ready_valid[alloc_bank]);
+      assert (places_ok);
+      assert (!rd_issue || issue_held);
     end
   end
 `endif
