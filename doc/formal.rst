@@ -176,6 +176,9 @@ notes:
 - A writer-0 SOF needs four available cells, or eight when writer 1 took a
   SOF in the last two cycles. A writer-1 SOF needs eight. ``i_ext_resv``
   carries the rest of every open writer-1 frame, as the spill unit does.
+- In the conserve, count and list tasks, a writer-0 SOF also needs four
+  available cells besides those released in the last three cycles. The
+  reason is given under conservation below.
 - The spill exit rule: no writer-0 SOF of a class that has a writer-1 frame
   between its SOF and ``o_wr1_append``.
 - No writer-1 SOF of a class while a writer-0 frame of that class is open.
@@ -320,85 +323,138 @@ waits for the link of one hop cell, is bounded like a one-cell frame.
 Conservation
 ^^^^^^^^^^^^
 
-Conservation is checked to depth 7 only (``smtbmc`` with bitwuzla), and the
-cell count and free count alone to depth 8 (``cell_cell_count``). Earlier
-revisions of this harness reported depth 11, but they asserted only
-``a_free_bound``, because the conservation assertions sat in the RTL under
-``ifndef SYNTHESIS``. With them asserted in the harness, ``abc bmc3`` spent
-about four minutes on step 5 without finishing it, and bitwuzla took about a
-minute for step 5 alone. The count alone reached depth 9 by hand in 2 min
-on a loaded machine. Induction does not close, and we did not write the invariants it
-would need:
+Conservation is stated over every cell. A cell is in exactly one of these
+places:
 
-- The count stays right only while the reader reads cells of its class that
-  were written and appended. That depends on the link RAMs, the write queues,
-  the frame table and the reader's head and next pointers agreeing with the
-  class lists, which takes an invariant over every cell.
-- An allocation finds a ready cell only because a released cell reaches the
-  ready queue four cycles after its release while admission sees it a cycle
-  after, which takes an invariant over the timing of the bitmap search.
+- free in its bank, in the bitmap or the ready queue of ``gtm_cell_alloc``,
+- one of the 16 unwritten cells (main and side tail of each class, or the
+  next cell of the frame open on that tail),
+- read and on its way back (``rd_rel_valid``),
+- waiting in the scrap record, or on its way back from it,
+- held by a class: in its list, a side run, a write queue or an open frame.
 
-``abc pdr`` on an earlier form of the harness, in which writer 1 did not
-interleave classes, ran for four minutes without converging (it had reached
-frame 7) and was stopped.
+``gtm_cell`` keeps, for checks only, the class of the last write to every
+cell. Its check ``a_cell_places`` marks the first four places from the
+allocators, the tails, the reader and the scrap record, fails if any cell is
+marked twice, and compares the held cells of each class with that class's
+count. ``a_issue_held`` requires every cell the reader issues to be held by
+the class it is read for. Both are concurrent assertions in simulation. The
+list task below asserts the same signals (``places_ok``, ``issue_held``)
+from its harness. They are left out of the RTL's formal branch, because
+``cell_cell_conserve`` at depth 7 did not finish its step 6 in 15 min with
+them, against about 5 min without. Together with the free count they give
+``a_conservation``, and they rule out the state in which the earlier
+induction stopped, a read of a class whose count is zero.
 
-We ran the count task by hand as k-induction (k = 3). The step first failed
-on ``a_count`` from a state in which the scrap record of the open ingress
-frame held more cells than the pool's count of that frame. With that
-invariant added, together with the bound on the scrap record, each bank's
-free count at least its ready queue, the free-cell bound and the harness's
-open frame matching the pool's, the step failed next on a write that found no
-ready cell in either bank, so the free count wrapped. That is the second
-invariant in the list above, and the reader's one would follow. We did not
-go further.
+The induction harness is ``fv_cell`` with ``FV_LIST`` defined (the
+``cell_cell_conserve`` environment, with the hand-over tied off). It keeps
+these ghost values and states how the pool's state agrees with them:
 
-A bound at or beyond the reachable diameter is out of reach. The diameter is
-at least 256 cycles: each bank's 8-bit push count (``push_seq_r`` of
-``gtm_cell_bank``) leaves reset at zero, grows by at most one a cycle and
-reaches every value, so the state with a count of 255 is at least 255 cycles
-from reset. Other lower bounds are shorter: the
-pool leaves reset with 16 free cells and takes at most one a cycle, so a full
-pool is at least 17 cycles from reset. A bounded check costs more with every
-step. On a machine with a load of about 20, step 5 took 41 s, step 6 took
-2.5 min and step 7 took 3.8 min, so depth 7 is as far as ``make formal``
-goes. A run to depth 8 by hand passed in 7.2 min. Neither reaches a full
-pool.
+- per class, the number of good EOFs, appends, dequeues and frame starts by
+  the reader, modulo 64,
+- per cell, the frame number and the place in the frame of its last write,
+  and the bank push number of that write,
+- per append FIFO slot, the frame number of the frame it carries.
 
-No configuration of the RTL has a shorter diameter. The harness already
-runs the smallest pool that ``gtm_cell`` accepts (``NUM_CELLS`` 32, checked
-by its parameter assertion), and the width of the sequence counts is fixed
-inside ``gtm_cell`` (``SEQ_W`` 8), so no parameter shortens the 256 cycles.
-A shorter frame (``FRAME_CELLS`` 2) makes the model smaller but leaves the
-diameter as it is.
+.. list-table::
+   :header-rows: 1
 
-``abc pdr`` was run again on the count task as it now stands. In 6 minutes
-it proved one of the three assertions of the task, went through ten passes
-without deciding the other two, and reached frame 10 before it was stopped.
+   * - Invariant
+     - Assertions
+   * - Link: the link word of a held cell (the newest write still in its
+       bank queue, else the link RAM) names a held cell of its class, in the
+       same frame at the next place, or after an EOF in the next frame at
+       place 0, or the class's unwritten main cell when that frame has not
+       started. The link the reader gets back for the cell it read last
+       cycle obeys the same rule.
+     - ``a_inv_link``, ``a_inv_rd1_link``
+   * - Reader: the cell it holds and the cell it read last cycle are of the
+       frame it started last in their class, the head of every class it is
+       not reading is the first cell of the next frame or the unwritten cell,
+       the commands queued per class equal dequeues less starts, the frame
+       count equals appends less dequeues and the frames in its head, next
+       and table slots, and it never issues a cell with a write still queued
+     - ``a_inv_hold_cell``, ``a_inv_rd1_cell``, ``a_inv_head``,
+       ``a_inv_commands``, ``a_inv_frames``, ``a_inv_reader_frames``,
+       ``a_issue_written``
+   * - Append FIFO: its list entries of a class carry consecutive frame
+       numbers from the next one to append, their number is EOFs less
+       appends, and every queued cell of a waiting frame was pushed before
+       the EOF that made its entry, so a frame is never appended with a
+       cell still queued
+     - ``a_inv_waiting_slots``, ``a_inv_slot_frame``, ``a_inv_cell_push``,
+       ``a_inv_pushed_before_eof``, ``a_inv_slot_kind``
+   * - Open frames: the class tail is the first cell of an open frame, the
+       scrap record's frame region holds the other cells taken by the open
+       ingress frame, in order and distinct, its last entry being the next
+       cell, and the harness's beat counts match the open flags
+     - ``a_inv_wr0_first``, ``a_inv_wr1_first``, ``a_inv_scrap_held``,
+       ``a_inv_scrap_next``, ``a_inv_scrap_pointers``, ``a_inv_wr1_count``
+   * - Shapes: FIFO pointers and fills of the command queue, the append
+       FIFO, both bank queues and both ready queues
+     - ``a_inv_pend_pointers`` and unnamed checks beside it
 
-The conservation task now carries the invariants that tie the writers to
-the pool, and they are checked with it (``a_inv_*``): the pool's open flags
-and open class match the harness, the cell count of the open ingress frame
-and its scrap record match the harness's beat count, an open writer-1 frame
-is counted busy, and every class counts at least the cells of its open
-frames. We ran the task by hand as k-induction while adding them. With
-none (k = 4) the step failed on ``a_open_exclusive``. With the open flags
-(k = 3) it failed on ``a_scrap_room`` and ``a_unwritten_distinct``, with the
-scrap record next on ``a_conservation`` at a scrapped frame whose class
-counted fewer cells than the frame, and with all of them on
-``a_conservation`` and ``a_unwritten_distinct``, from a state in which the
-reader issues a cell of a class whose count is zero. That is the per-cell
-list invariant above. The
-reader's head, held and next cells, the link words in the banks and in their
-write queues and the frame table would all have to be tied to the class
-lists, and the allocator timing invariant would follow it. We did not write
-these, so conservation still does not close by induction.
+The room in the append FIFO for every EOF is taken as an assumption in this
+task, because ``cell_cell_progress`` proves it.
 
-Conservation at four cells per class is therefore not proved. It is a
-bounded check to depth 7, the counts alone to depth 8. With the hand-over,
-conservation is checked by ``cell_handover_conserve``, which asserts the
-RTL's own conservation check in the hand-over harness with one class
-carrying traffic, side runs filling and joins taken, to the depth given in
-the results below.
+Allocator timing
+""""""""""""""""
+
+``a_alloc_ready`` requires every write to find a ready cell. A released cell
+counts in ``o_avail_cells`` one cycle after its release but reaches a ready
+queue four cycles after it (bitmap, summary, search, queue). With the
+admission rule of the design notes alone (four available cells at a
+writer-0 SOF), ``abc bmc3`` finds a trace of 18 cycles in which it fails.
+Four cells are available at the SOF, two of them in the ready queues and two
+released by the reader and the scrap record in the cycle before. The SOF
+and the next beat take the two ready cells and the third beat finds both
+queues empty, one cycle before the released cells arrive.
+
+At full size this cannot happen in the same way. Admission asks for
+``MAX_FRAME_CELLS`` (144) available cells, and at two releases a cycle at
+most six of them can be released cells still on their way to a ready queue.
+The search refills each bank's ready queue at one cell a cycle, faster than
+the one write a cycle takes them. The proof size shrinks the frame and
+keeps the lag, so the conserve, count and list tasks admit an ingress frame
+only with ``FRAME_CELLS`` available besides the cells released in the last
+three cycles. With that rule, ``a_alloc_ready`` alone passed a bounded check
+to depth 18 (steps 0 to 17, ``abc bmc3``, 24 min, stopped by its time-out at
+step 18). ``gtm_cell`` accepts any ``FRAME_CELLS`` from 2, so a reduced pool
+with an admission threshold near the lag is exposed to this. We propose
+that ``gtm_cell`` check ``FRAME_CELLS`` against the lag in its parameter
+assertion, or that the pool count a release as available only once it is in
+a ready queue. Neither is done here.
+
+The allocator timing invariant that induction needs, relating the ready
+queues, the search pipeline and the recent releases to the cells the open
+frames may still take, is not written. The list task asserts
+``a_alloc_ready`` (through the RTL's formal branch) and leaves it to
+induction like the rest.
+
+Result
+""""""
+
+RESULT_PLACEHOLDER
+
+No RTL parameter shortens the reachable diameter at this size. The harness
+runs the smallest pool ``gtm_cell`` accepts (``NUM_CELLS`` 32), the number
+of classes is a package constant, and the sequence count width (``SEQ_W``
+8, which gives a diameter of at least 256 cycles) and the queue depths are
+fixed inside ``gtm_cell``. Induction does not depend on the diameter, which
+is why the list task was built on invariants rather than a deeper bound.
+
+Earlier attempts by hand, before the list invariants, stopped as follows.
+With the writer invariants alone (``a_inv_*`` of the conserve task) the step
+failed on ``a_conservation`` and ``a_unwritten_distinct`` from a state in
+which the reader issues a cell of a class whose count is zero. ``abc pdr``
+on the count task ran 6 min, proved one of three assertions and reached
+frame 10.
+
+With the hand-over, conservation is checked by ``cell_handover_conserve``,
+which asserts the RTL's own formal checks in the hand-over harness with one class carrying traffic, side
+runs filling and joins taken, to the depth given in the results below. An
+induction with hand-overs would also need the side runs, the hop cells and
+the join entries tied to the frame numbers, and is not attempted.
 
 Planted faults
 ^^^^^^^^^^^^^^

@@ -705,8 +705,6 @@ module gtm_cell
     if (i_rst_n) begin
       assert (conserved);
       assert (!wr_go || ready_valid[alloc_bank]);
-      assert (places_ok);
-      assert (!rd_issue || issue_held);
     end
   end
 `endif

@@ -179,6 +179,26 @@ module fv_cell
     deq_class_r  <= i_deq_class;
   end
 
+  // RELEASES NOT YET READY
+  // A released cell counts in o_avail_cells a cycle later but reaches a
+  // ready queue only four cycles later. At full size the admission
+  // threshold of MAX_FRAME_CELLS dwarfs the six cells this can hide, so the
+  // harness admits an ingress frame only with FRAME_CELLS available besides
+  // the cells released in the last three cycles.
+  logic [2:0][1:0] release_hist_r;
+  logic [2:0]      release_lag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_hist_r <= '0;
+    end else begin
+      release_hist_r <= {release_hist_r[1:0],
+                         2'(u_dut.rd_rel_valid) + 2'(u_dut.scrap_rel_valid)};
+    end
+  end
+
+  assign release_lag = 3'(release_hist_r[0]) + 3'(release_hist_r[1]) + 3'(release_hist_r[2]);
+
   // ASSUMPTIONS
   logic [CLASS_W-1:0] class_r;
 
@@ -209,6 +229,11 @@ module fv_cell
       if (wr0_sof) begin
         assume (wr1_busy_r[i_wr0_cls] == '0);
         assume (int'(avail) >= FRAME_CELLS + ((wr1_sof_age_r < 3'd2) ? FRAME_CELLS : 0));
+`ifndef FV_WRITER
+`ifndef FV_PROGRESS
+        assume (int'(avail) - int'(release_lag) >= FRAME_CELLS);
+`endif
+`endif
       end
       if (i_wr1_valid && i_wr1_sof) begin
         assume (int'(avail) >= 2 * FRAME_CELLS);
@@ -357,6 +382,15 @@ module fv_cell
     end
   end
 
+`ifdef FV_LIST
+  // The append FIFO never overflows, as the progress task proves
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      assume (!u_dut.wr_eof || u_dut.pend_room);
+    end
+  end
+`endif
+
 `ifdef FV_WRITER
   // Facts of the append FIFO proved elsewhere. It never overflows (progress
   // task), and as a gtm_fifo it returns the words pushed, in order (FIFO
@@ -414,6 +448,159 @@ module fv_cell
     end
   end
 
+`ifdef FV_LIST
+  // LIST STATE
+  // Frame numbers per class, counted modulo 64: good EOFs, appends, dequeues
+  // and frame starts by the reader. Each cell keeps the number of the frame
+  // it was last written in and the bank push number of that write. Each
+  // append FIFO slot keeps the number of the frame it carries.
+  localparam int FN_W = 6;
+  localparam int BANK_ADDR_W = IDX_W - 1;
+  localparam int LINK_W = IDX_W + NBYTES_W + 3;
+  localparam int ENTRY_W = BANK_ADDR_W + DATA_W + LINK_W;
+
+  logic [NUM_CLASSES-1:0][FN_W-1:0]  eof_num_r;
+  logic [NUM_CLASSES-1:0][FN_W-1:0]  append_num_r;
+  logic [NUM_CLASSES-1:0][FN_W-1:0]  deq_num_r;
+  logic [NUM_CLASSES-1:0][FN_W-1:0]  start_num_r;
+  logic [NUM_CELLS-1:0][FN_W-1:0]    cell_frame_r;
+  logic [NUM_CELLS-1:0][SEQ_W-1:0]   cell_push_r;
+  logic [NUM_CELLS-1:0][FCELL_W-1:0] cell_beat_r;  // place in its frame
+  logic [PEND_DEPTH-1:0][FN_W-1:0]   slot_frame_r;
+  logic                              reader_start;
+
+  assign reader_start = u_dut.rd_issue && !u_dut.u_reader.mid_frame;
+
+  always_ff @(posedge i_clk) begin
+    if (u_dut.wr_go) begin
+      cell_frame_r[u_dut.wr_cell] <= eof_num_r[u_dut.wr_beat.cls];
+      if (u_dut.wr_beat.sof) begin
+        cell_beat_r[u_dut.wr_cell] <= '0;
+      end else if (u_dut.wr_sel) begin
+        cell_beat_r[u_dut.wr_cell] <= wr1_cnt_r[u_dut.wr_beat.cls];
+      end else begin
+        cell_beat_r[u_dut.wr_cell] <= wr0_cnt_r;
+      end
+    end
+    if (u_dut.push_go) begin
+      cell_push_r[u_dut.push_cell] <= u_dut.push_seq[u_dut.push_cell[0]];
+    end
+    if (u_dut.wr_eof && u_dut.pend_room) begin
+      slot_frame_r[pend_wr_ptr] <= eof_num_r[u_dut.wr_beat.cls];
+    end
+    if (!i_rst_n) begin
+      eof_num_r    <= '0;
+      append_num_r <= '0;
+      deq_num_r    <= '0;
+      start_num_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (u_dut.wr_eof && !u_dut.scrapped && u_dut.wr_beat.cls == CLASS_W'(c)) begin
+          eof_num_r[c] <= eof_num_r[c] + 1'b1;
+        end
+        if (append && u_dut.append_list && append_cls == CLASS_W'(c)) begin
+          append_num_r[c] <= append_num_r[c] + FN_W'(u_dut.append_frames);
+        end
+        if (i_deq_valid && deq_ready && i_deq_class == CLASS_W'(c)) begin
+          deq_num_r[c] <= deq_num_r[c] + 1'b1;
+        end
+        if (reader_start && u_dut.u_reader.cmd_class == CLASS_W'(c)) begin
+          start_num_r[c] <= start_num_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Link word of every cell: the newest write still queued in its bank, else
+  // the link RAM
+  logic [NUM_CELLS-1:0][LINK_W-1:0]   cell_link;
+  logic [NUM_CELLS-1:0]               cell_queued;
+  logic [NUM_CELLS-1:0][2:0]          cell_place;  // queue position of the newest write
+  logic [1:0][7:0][ENTRY_W-1:0]       queue_entry;
+  logic [1:0][2:0]                    queue_head;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      queue_entry[0][k] = u_dut.g_bank[0].u_bank.u_queue.mem_r[k];
+      queue_entry[1][k] = u_dut.g_bank[1].u_bank.u_queue.mem_r[k];
+    end
+    queue_head[0] = u_dut.g_bank[0].u_bank.u_queue.rd_ptr_r;
+    queue_head[1] = u_dut.g_bank[1].u_bank.u_queue.rd_ptr_r;
+    for (int i = 0; i < NUM_CELLS; i++) begin
+      if (i % 2 == 0) begin
+        cell_link[i] = u_dut.g_bank[0].u_bank.u_link.g_stored.mem[i/2];
+      end else begin
+        cell_link[i] = u_dut.g_bank[1].u_bank.u_link.g_stored.mem[i/2];
+      end
+      cell_queued[i] = 1'b0;
+      cell_place[i]  = '0;
+      for (int k = 0; k < 8; k++) begin
+        if (k < int'(bank_count[i%2])
+            && queue_entry[i%2][(int'(queue_head[i%2]) + k) % 8][ENTRY_W-1 -: BANK_ADDR_W]
+               == BANK_ADDR_W'(i/2)) begin
+          cell_link[i]   = queue_entry[i%2][(int'(queue_head[i%2]) + k) % 8][LINK_W-1:0];
+          cell_queued[i] = 1'b1;
+          cell_place[i]  = 3'(k);
+        end
+      end
+    end
+  end
+
+  function automatic logic held(input logic [IDX_W-1:0] which);
+    return !u_dut.placed[which[0]][which[IDX_W-1:1]];
+  endfunction
+
+  function automatic logic in_class(input logic [IDX_W-1:0] which, input logic [CLASS_W-1:0] cls);
+    return u_dut.class_cells_r[cls][which[0]][which[IDX_W-1:1]];
+  endfunction
+
+  // Class of every cell from the class vectors of the pool's check
+  logic [NUM_CELLS-1:0][CLASS_W-1:0] cell_class;
+  logic [NUM_CELLS-1:0]              class_one;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CELLS; i++) begin
+      logic [NUM_CLASSES-1:0] bits;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        bits[c] = u_dut.class_cells_r[c][i%2][i/2];
+      end
+      cell_class[i] = '0;
+      for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+        if (bits[c]) cell_class[i] = CLASS_W'(c);
+      end
+      class_one[i] = (bits != '0) && ((bits & (bits - 1'b1)) == '0);
+    end
+  end
+
+  // List entries of the append FIFO: not scrapped, not side, not a join
+  logic [PEND_DEPTH-1:0]              slot_list;
+  logic [PEND_DEPTH-1:0][CLASS_W-1:0] slot_cls;
+
+  always_comb begin
+    for (int j = 0; j < PEND_DEPTH; j++) begin
+      slot_cls[j]  = u_dut.u_pend.mem_r[j][PEND_W-1 -: CLASS_W];
+      slot_list[j] = pend_valid_slot[j] && !u_dut.u_pend.mem_r[j][PEND_WRITER-1]
+                  && !u_dut.u_pend.mem_r[j][PEND_WRITER-2] && !u_dut.u_pend.mem_r[j][PEND_WRITER-3];
+    end
+  end
+
+  // A link word is right for a cell of class c in frame f when its next cell
+  // is held in class c in frame f (or f + 1 after an EOF), or is the class's
+  // unwritten main cell and that frame has not started
+  function automatic logic link_ok(input logic [LINK_W-1:0] link, input logic [CLASS_W-1:0] cls,
+                                   input logic [FN_W-1:0] frame, input logic [FCELL_W-1:0] beat);
+    logic [IDX_W-1:0]   next;
+    logic [FN_W-1:0]    want;
+    logic [FCELL_W-1:0] want_beat;
+    next      = link[LINK_W-1 -: IDX_W];
+    want      = frame + FN_W'(link[2]);
+    want_beat = link[2] ? '0 : beat + 1'b1;
+    return (held(next) && in_class(next, cls) && cell_frame_r[next] == want
+            && cell_beat_r[next] == want_beat)
+        || (next == unwritten_cell[cls] && want == eof_num_r[cls]);
+  endfunction
+`endif
+
   // HAND-OVER TIED OFF
   // i_join is low and every beat carries epoch 0, so the side state keeps
   // its reset values. Asserted in every task but progress, which also gives
@@ -435,6 +622,10 @@ module fv_cell
     if (i_rst_n && !init_r) begin
 `ifndef FV_PROGRESS
       a_side_quiet: assert (side_quiet);
+`endif
+
+`ifdef FV_ALLOC
+      a_alloc_ready: assert (!u_dut.push_go || u_dut.ready_valid[u_dut.alloc_bank]);
 `endif
 
 `ifdef FV_COUNT
@@ -470,6 +661,206 @@ module fv_cell
         assert (int'(class_cells[c])  // a_inv_open_cells
                 >= (wr0_open_r && wr0_cls_r == CLASS_W'(c) ? int'(wr0_cnt_r) : 0)
                    + (wr1_open_r[c] ? int'(wr1_cnt_r[c]) : 0));
+      end
+`endif
+
+`ifdef FV_LIST
+      a_cell_places: assert (u_dut.places_ok);
+      a_issue_held: assert (!u_dut.rd_issue || u_dut.issue_held);
+
+      // Harness beat counts
+      assert (wr0_open_r == (wr0_cnt_r != '0));
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        assert (wr1_open_r[c] == (wr1_cnt_r[c] != '0)
+                && int'(wr1_cnt_r[c]) < FRAME_CELLS);  // a_inv_wr1_count
+      end
+
+      // FIFO pointers and bank queues
+      assert (u_dut.u_reader.u_cmd.count_r <= 2'd2
+              && u_dut.u_reader.u_cmd.wr_ptr_r
+                 == u_dut.u_reader.u_cmd.rd_ptr_r + 1'(u_dut.u_reader.u_cmd.count_r));
+      a_inv_pend_pointers: assert (pend_wr_ptr == pend_rd_ptr + 5'(pend_count)
+                                   && int'(pend_count) <= PEND_DEPTH);
+      for (int b = 0; b < 2; b++) begin
+        assert (bank_count[b] <= 4'd7 && bank_age[b] <= 2'(AGE_LIMIT)
+                && (bank_count[b] != '0 || bank_age[b] == '0)
+                && bank_push_seq[b] - bank_write_seq[b] == SEQ_W'(bank_count[b]));
+      end
+      assert (u_dut.g_bank[0].u_bank.u_queue.wr_ptr_r
+              == u_dut.g_bank[0].u_bank.u_queue.rd_ptr_r + 3'(bank_count[0]));
+      assert (u_dut.g_bank[1].u_bank.u_queue.wr_ptr_r
+              == u_dut.g_bank[1].u_bank.u_queue.rd_ptr_r + 3'(bank_count[1]));
+      assert (u_dut.g_bank[0].u_alloc.rq_count_r <= 3'd4
+              && u_dut.g_bank[0].u_alloc.rq_wr_ptr_r
+                 == u_dut.g_bank[0].u_alloc.rq_rd_ptr_r + 2'(u_dut.g_bank[0].u_alloc.rq_count_r));
+      assert (u_dut.g_bank[1].u_alloc.rq_count_r <= 3'd4
+              && u_dut.g_bank[1].u_alloc.rq_wr_ptr_r
+                 == u_dut.g_bank[1].u_alloc.rq_rd_ptr_r + 2'(u_dut.g_bank[1].u_alloc.rq_count_r));
+
+      // Open frames: the class tail is the first cell, held in the open
+      // frame. The scrap record's frame region holds the other cells taken,
+      // in order, the last being the next cell of the frame.
+      begin
+        logic [1:0] scrap_rel_end;
+        logic [1:0] scrap_frame_end;
+        scrap_rel_end   = u_dut.u_scrap.rd_ptr_r + 2'(u_dut.u_scrap.rel_cnt_r);
+        scrap_frame_end = u_dut.u_scrap.start_ptr_r + 2'(u_dut.u_scrap.frame_cnt_r);
+        assert (u_dut.u_scrap.start_ptr_r == scrap_rel_end
+                && u_dut.u_scrap.wr_ptr_r == scrap_frame_end);  // a_inv_scrap_pointers
+        assert (u_dut.u_scrap.rel_valid_r == u_dut.scrap_rel_valid);
+      end
+      if (wr0_open_r) begin
+        assert (held(u_dut.wtail_r[wr0_cls_r])
+                && in_class(u_dut.wtail_r[wr0_cls_r], wr0_cls_r)
+                && cell_frame_r[u_dut.wtail_r[wr0_cls_r]] == eof_num_r[wr0_cls_r]);  // a_inv_wr0_first
+        for (int k = 0; k < FRAME_CELLS; k++) begin
+          logic [IDX_W-1:0] taken;
+          taken = u_dut.u_scrap.mem_r[2'(u_dut.u_scrap.start_ptr_r + 2'(k))];
+          if (k < int'(u_dut.u_scrap.frame_cnt_r)) begin
+            if (k == int'(u_dut.u_scrap.frame_cnt_r) - 1) begin
+              assert (taken == u_dut.wr0_next_r);  // a_inv_scrap_next
+            end else begin
+              assert (held(taken) && in_class(taken, wr0_cls_r)
+                      && cell_frame_r[taken] == eof_num_r[wr0_cls_r]);  // a_inv_scrap_held
+            end
+            assert (taken != u_dut.wtail_r[wr0_cls_r]);
+            for (int j = 0; j < k; j++) begin
+              assert (taken != u_dut.u_scrap.mem_r[2'(u_dut.u_scrap.start_ptr_r + 2'(j))]);
+            end
+          end
+        end
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (wr1_open_r[c]) begin
+          assert (held(u_dut.wtail_r[c])
+                  && in_class(u_dut.wtail_r[c], CLASS_W'(c))
+                  && cell_frame_r[u_dut.wtail_r[c]] == eof_num_r[c]);  // a_inv_wr1_first
+        end
+      end
+
+      // Append FIFO: the list entries of a class carry consecutive frame
+      // numbers from the next one to append, and every queued cell of a
+      // waiting frame was pushed before the EOF that made its entry
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int waiting_frames;
+        waiting_frames = 0;
+        for (int j = 0; j < PEND_DEPTH; j++) begin
+          if (slot_list[j] && slot_cls[j] == CLASS_W'(c)) begin
+            waiting_frames++;
+          end
+        end
+        assert (int'(eof_num_r[c] - append_num_r[c]) == waiting_frames);  // a_inv_waiting_slots
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int busy;
+        busy = int'(wr1_open_r[c]) + int'(u_dut.wr1_append_r.valid && u_dut.wr1_append_r.cls == CLASS_W'(c));
+        for (int j = 0; j < PEND_DEPTH; j++) begin
+          if (pend_valid_slot[j] && u_dut.u_pend.mem_r[j][PEND_WRITER] && slot_cls[j] == CLASS_W'(c)) begin
+            busy++;
+          end
+        end
+        assert (int'(wr1_busy_r[c]) == busy);  // a_inv_wr1_busy
+      end
+      for (int j = 0; j < PEND_DEPTH; j++) begin
+        if (pend_valid_slot[j]) begin
+          assert (!u_dut.u_pend.mem_r[j][PEND_WRITER-2] && !u_dut.u_pend.mem_r[j][PEND_WRITER-3]
+                  && !(u_dut.u_pend.mem_r[j][PEND_WRITER-1]
+                       && u_dut.u_pend.mem_r[j][PEND_WRITER]));  // a_inv_slot_kind
+        end
+      end
+      for (int j = 0; j < PEND_DEPTH; j++) begin
+        if (slot_list[j]) begin
+          int ahead;
+          ahead = 0;
+          for (int i = 0; i < PEND_DEPTH; i++) begin
+            if (slot_list[i] && slot_cls[i] == slot_cls[j] && slot_offset[i] < slot_offset[j]) begin
+              ahead++;
+            end
+          end
+          assert (slot_frame_r[j] == append_num_r[slot_cls[j]] + FN_W'(ahead));  // a_inv_slot_frame
+        end
+      end
+      for (int i = 0; i < NUM_CELLS; i++) begin
+        if (cell_queued[i]) begin
+          assert (cell_push_r[i] == bank_write_seq[i%2] + SEQ_W'(cell_place[i]));  // a_inv_cell_push
+          if (held(IDX_W'(i))) begin
+            for (int j = 0; j < PEND_DEPTH; j++) begin
+              if (slot_list[j] && slot_cls[j] == cell_class[i]
+                  && slot_frame_r[j] == cell_frame_r[i]) begin
+                assert (slot_left[j][i%2] > SEQ_W'(cell_place[i]));  // a_inv_pushed_before_eof
+              end
+            end
+          end
+        end
+      end
+
+      // Reader pipeline
+      a_inv_rd1_rel: assert (u_dut.u_reader.rd1_valid_r == u_dut.rd_rel_valid
+                             && !(u_dut.u_reader.rd1_valid_r && u_dut.u_reader.hold_valid_r));
+      if (u_dut.u_reader.rd1_valid_r) begin
+        assert (u_dut.u_reader.rd1_bank_r == u_dut.rd_rel_cell[0]);  // a_inv_rd1_bank
+        assert (u_dut.u_reader.rd1_class_r == u_dut.u_reader.cur_class_r
+                && in_class(u_dut.rd_rel_cell, u_dut.u_reader.rd1_class_r)
+                && cell_frame_r[u_dut.rd_rel_cell]
+                   == start_num_r[u_dut.u_reader.rd1_class_r] - 1'b1);  // a_inv_rd1_cell
+        assert (link_ok({u_dut.u_reader.link_next, NBYTES_W'(0), u_dut.u_reader.link_eof, 2'b00},
+                        u_dut.u_reader.rd1_class_r, cell_frame_r[u_dut.rd_rel_cell],
+                        cell_beat_r[u_dut.rd_rel_cell]));  // a_inv_rd1_link
+      end
+      if (u_dut.u_reader.hold_valid_r) begin
+        assert (held(u_dut.u_reader.hold_cell_r)
+                && in_class(u_dut.u_reader.hold_cell_r, u_dut.u_reader.cur_class_r)
+                && cell_frame_r[u_dut.u_reader.hold_cell_r]
+                   == start_num_r[u_dut.u_reader.cur_class_r] - 1'b1);  // a_inv_hold_cell
+      end
+      a_issue_written: assert (!u_dut.rd_issue || !cell_queued[u_dut.rd_issue_cell]);
+
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic reading;
+        int   commands;
+        reading = (u_dut.u_reader.rd1_valid_r || u_dut.u_reader.hold_valid_r)
+               && u_dut.u_reader.cur_class_r == CLASS_W'(c);
+        commands = 0;
+        for (int k = 0; k < 2; k++) begin
+          if (k < int'(u_dut.u_reader.u_cmd.count_r)
+              && u_dut.u_reader.u_cmd.mem_r[(int'(u_dut.u_reader.u_cmd.rd_ptr_r) + k) % 2]
+                 == CLASS_W'(c)) begin
+            commands++;
+          end
+        end
+
+        // Frame counts
+        assert (u_dut.frames_r[c] == CELL_CNT_W'(append_num_r[c] - deq_num_r[c])
+                && u_dut.frames_r[c] <= CELL_CNT_W'(16));  // a_inv_frames
+        assert (int'(u_dut.frames_r[c]) == int'(u_dut.u_reader.head_valid_r[c])
+                + int'(u_dut.u_reader.next_valid_r[c]) + int'(u_dut.u_reader.returned[c])
+                + int'(u_dut.u_reader.stored_r[c]));  // a_inv_reader_frames
+        assert (!u_dut.u_reader.next_valid_r[c] || u_dut.u_reader.head_valid_r[c]);
+        assert (!u_dut.u_reader.returned[c]
+                || (u_dut.u_reader.head_valid_r[c] && !u_dut.u_reader.next_valid_r[c]));
+        assert (int'(deq_num_r[c] - start_num_r[c]) == commands);  // a_inv_commands
+
+        // Next frame to start
+        if (!reading) begin
+          assert ((held(u_dut.u_reader.head_r[c])
+                   && in_class(u_dut.u_reader.head_r[c], CLASS_W'(c))
+                   && cell_frame_r[u_dut.u_reader.head_r[c]] == start_num_r[c])
+                  || (u_dut.u_reader.head_r[c] == unwritten_cell[c]
+                      && eof_num_r[c] == start_num_r[c]));  // a_inv_head
+        end
+      end
+
+      // Held cells
+      for (int i = 0; i < NUM_CELLS; i++) begin
+        if (held(i)) begin
+          assert (class_one[i]);  // a_inv_class_one
+          assert (link_ok(cell_link[i], cell_class[i], cell_frame_r[i], cell_beat_r[i]));  // a_inv_link
+          if (cell_queued[i]) begin
+            assert (cell_frame_r[i] - append_num_r[cell_class[i]]
+                    <= eof_num_r[cell_class[i]]
+                       - append_num_r[cell_class[i]]);  // a_inv_queued_late
+          end
+        end
       end
 `endif
 
