@@ -231,7 +231,9 @@ module fv_cell
         assume (int'(avail) >= FRAME_CELLS + ((wr1_sof_age_r < 3'd2) ? FRAME_CELLS : 0));
 `ifndef FV_WRITER
 `ifndef FV_PROGRESS
+`ifndef FV_NO_LAG
         assume (int'(avail) - int'(release_lag) >= FRAME_CELLS);
+`endif
 `endif
 `endif
       end
@@ -597,7 +599,9 @@ module fv_cell
     want_beat = link[2] ? '0 : beat + 1'b1;
     return (held(next) && in_class(next, cls) && cell_frame_r[next] == want
             && cell_beat_r[next] == want_beat)
-        || (next == unwritten_cell[cls] && want == eof_num_r[cls]);
+        || (next == unwritten_cell[cls] && want == eof_num_r[cls]
+            && want_beat == (wr1_open_r[cls] ? wr1_cnt_r[cls]
+                             : (wr0_open_r && wr0_cls_r == cls) ? wr0_cnt_r : '0));
   endfunction
 `endif
 
@@ -640,7 +644,11 @@ module fv_cell
                                           + CELL_CNT_W'(u_dut.bank_free[1]));
       a_open_exclusive: assert ((pool_wr0_main & u_dut.wr1_open_r) == '0);
       a_unwritten_distinct: assert (unwritten_distinct);
+`ifdef FV_ALLOC_ASSUMED
+      assume (!u_dut.wr_go || u_dut.ready_valid[u_dut.alloc_bank]);
+`else
       a_alloc_ready: assert (!u_dut.wr_go || u_dut.ready_valid[u_dut.alloc_bank]);
+`endif
       a_free_bound: assert (int'(free_cells) <= NUM_CELLS - TAILS);
       for (int b = 0; b < 2; b++) begin
         assert (!u_dut.bank_read[b] || !u_dut.bank_block[b]);  // a_read_allowed
