@@ -18,7 +18,6 @@
   int     claim_avail_prev = 0;
   int     avail_log[$];       // o_avail_cells of every cycle from claims_start
   claim_t resv_rises[$];      // o_pb_resv rises not yet classified
-  claim_t wr1_starts[$];      // writer-1 SOFs of the last CLAIM_MATCH cycles
   claim_t admission_claims[$];
   claim_t drain_claims[$];
   claim_t guarantee_claims[$];
@@ -36,7 +35,6 @@
   function automatic void clear_claims();
     avail_log.delete();
     resv_rises.delete();
-    wr1_starts.delete();
     admission_claims.delete();
     drain_claims.delete();
     guarantee_claims.delete();
@@ -58,7 +56,6 @@
       if (rise.matched) drain_claims.push_back(rise);
       else guarantee_claims.push_back(rise);
     end
-    while (wr1_starts.size() > 0 && now - wr1_starts[0].cycle > CLAIM_MATCH) void'(wr1_starts.pop_front());
   endfunction
 
   // Sampled at the falling edge, after the probe has taken the rising edge
