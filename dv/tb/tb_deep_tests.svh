@@ -611,7 +611,7 @@
     longint spilled_total = 0;
     void'($value$plusargs("FRAMES=%d", frames));
     deep_setup();
-    for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 200, 160);
+    for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 500, 448);
     apb_sync();
     u_local.send_pfc(8'hFF, all_times(5000));
     for (int i = 0; i < frames; i++) u_span.queue_frame(new_frame(DIR_S2L, 65, i % NUM_PRIOS));
@@ -720,7 +720,7 @@
     void'($value$plusargs("LOAD=%d", load));
     deep_setup();
     u_hbm.set_latency(HBM_LATENCY_1300NS, HBM_LATENCY_1300NS);
-    set_spill_cells(0, 400, 300);
+    set_spill_cells(0, 560, 448);
     apb_sync();
     u_span.load_percent = load;
     u_local.send_pfc(8'h01, one_time(0, 65535));

@@ -132,9 +132,9 @@
         for (int c = 0; c < NUM_CLASSES; c++) if (value[4*c+:4] > 4'd9) return 1'b0;
         return 1'b1;
       end
-      CHK_SEG_COUNT: return value[10:0] >= 11'd1 && value[10:0] <= 11'd1024;
-      CHK_REFILL: return value[12:0] >= 13'd152;
-      CHK_RESERVE: return value[12:0] >= 13'd314;
+      CHK_SEG_COUNT: return value[10:0] >= 11'd9 && value[10:0] <= 11'd1024;
+      CHK_REFILL: return value[12:0] >= 13'd448;
+      CHK_RESERVE: return value[12:0] >= 13'd317;
       default: return 1'b1;
     endcase
   endfunction
@@ -372,7 +372,9 @@
       if (gtm_header_const(irq_names[i]) != (1 << i))
         tb_error($sformatf("header %s is %h, cause bit %0d", irq_names[i], gtm_header_const(irq_names[i]), i));
     if (gtm_header_const("PAUSE_TIME_MIN") != 512) tb_error("header PAUSE_TIME_MIN is not 512");
-    if (gtm_header_const("REFILL_CELLS_MIN") != 152) tb_error("header REFILL_CELLS_MIN is not 152");
+    if (gtm_header_const("REFILL_CELLS_MIN") != 448) tb_error("header REFILL_CELLS_MIN is not 448");
+    if (gtm_header_const("RESERVE_CELLS_MIN") != 317) tb_error("header RESERVE_CELLS_MIN is not 317");
+    if (gtm_header_const("SEG_COUNT_MIN") != 9) tb_error("header SEG_COUNT_MIN is not 9");
     if (gtm_header_const("ALPHA_CODE_MAX") != 9) tb_error("header ALPHA_CODE_MAX is not 9");
     if (gtm_header_const("SEG_COUNT_MAX") != 1024) tb_error("header SEG_COUNT_MAX is not 1024");
     if (gtm_header_const("CNT_HI") != 4) tb_error("header CNT_HI is not 4");
@@ -721,21 +723,22 @@
     check_class_counters(1'b1);
   endtask
 
-  // A segment pool of one segment: a spilling class runs out and drops
+  // The smallest segment pool: a paused class spills more than nine
+  // segments hold, so it runs out and drops
   task automatic test_irq_seg_drop();
     logic [5:0] status;
     longint     drops;
     longint     spilled;
     longint     refilled;
     deep_setup();
-    reg_write(REG_SEG_COUNT, 32'd1);
+    reg_write(REG_SEG_COUNT, 32'd9);
     apb_sync();
     model.expect_hbm_err = 1'b1;
     model.hbm_err_loose = 1'b1;
     model.tail_loss_ok = 1'b1;
     u_local.send_pfc(8'h02, one_time(1, 65535));
     wait_cycles(300);
-    send_frames(PORT_SPAN, 120, 1400, 1500, 8'h02);
+    send_frames(PORT_SPAN, 500, 1400, 1500, 8'h02);
     while (u_span.pending() > 0) wait_cycles(200);
     wait_irq_cause(IRQ_SEG_DROP, 50_000);
     irq_write(REG_IRQ_ENABLE, 32'(1 << IRQ_SEG_DROP), 1'b1);

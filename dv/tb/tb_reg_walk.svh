@@ -94,16 +94,16 @@
     end
 
     // Refused writes leave the register unchanged
-    u_apb.write(16'h0548, 32'd151, 1'b1);
+    u_apb.write(16'h0548, 32'd447, 1'b1);
     expect_word("REFILL_CELLS[2]", 16'h0548, 32'd480);
-    u_apb.write(16'h0548, 32'd152);
-    expect_word("REFILL_CELLS[2]", 16'h0548, 32'd152);
+    u_apb.write(16'h0548, 32'd448);
+    expect_word("REFILL_CELLS[2]", 16'h0548, 32'd448);
     u_apb.write(16'h0548, 32'd480);
-    u_apb.write(16'h0504, 32'd313, 1'b1);
+    u_apb.write(16'h0504, 32'd316, 1'b1);
     u_apb.write(16'h0504, 32'd0, 1'b1);
     expect_word("RESERVE_CELLS", 16'h0504, 32'd432);
-    u_apb.write(16'h0504, 32'd314);
-    expect_word("RESERVE_CELLS", 16'h0504, 32'd314);
+    u_apb.write(16'h0504, 32'd317);
+    expect_word("RESERVE_CELLS", 16'h0504, 32'd317);
     u_apb.write(16'h0504, 32'd432);
     u_apb.write(16'h0304, 32'h666A_6666, 1'b1);
     expect_word("L2S_ALPHA", 16'h0304, 32'h6666_6666);

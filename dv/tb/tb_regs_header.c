@@ -171,6 +171,8 @@ int gtm_header_const(const char *name) {
   if (strcmp(name, "IRQ_FRAMES_LOST") == 0) return (int)GTM_IRQ_FRAMES_LOST;
   if (strcmp(name, "PAUSE_TIME_MIN") == 0) return (int)GTM_PAUSE_TIME_MIN;
   if (strcmp(name, "REFILL_CELLS_MIN") == 0) return (int)GTM_REFILL_CELLS_MIN;
+  if (strcmp(name, "RESERVE_CELLS_MIN") == 0) return (int)GTM_RESERVE_CELLS_MIN;
+  if (strcmp(name, "SEG_COUNT_MIN") == 0) return (int)GTM_SEG_COUNT_MIN;
   if (strcmp(name, "ALPHA_CODE_MAX") == 0) return (int)GTM_ALPHA_CODE_MAX;
   if (strcmp(name, "SEG_COUNT_MAX") == 0) return (int)GTM_SEG_COUNT_MAX;
   if (strcmp(name, "CNT_HI") == 0) return (int)GTM_CNT_HI;

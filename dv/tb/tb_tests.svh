@@ -548,7 +548,7 @@
   task automatic test_deep_line_rate();
     start_test();
     set_span_km(0);
-    for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 200, 160);
+    for (int c = 0; c < NUM_CLASSES; c++) set_spill_cells(c, 500, 448);
     apb_sync();
     u_hbm.set_latency(200, 200);
     u_hbm.set_backpressure(20);
