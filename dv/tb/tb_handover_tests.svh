@@ -529,7 +529,7 @@
     void'($value$plusargs("GAP_MAX=%d", gap_max));
     void'($value$plusargs("WINDOW=%d", window));
     handover_start(1'b0);
-    for (int c = 0; c < NUM_CLASSES; c++) set_targets(c, 300, 200);
+    for (int c = 0; c < NUM_CLASSES; c++) set_targets(c, 520, 448);
     apb_sync();
     u_span.load_percent = load;
     send_frames(PORT_SPAN, frames, 60, MAX_FRAME_BYTES, 8'h0F);
