@@ -451,9 +451,6 @@
   // guarantee has no free cells behind it. With race set, the targets leave
   // class 5 starting with o_avail_cells close to RESERVE_CELLS, so refill
   // reads issued in the cycles before its reservation shows can overlap it.
-  // With R5_STEP set, the refill targets of classes 0 to 3 rise by that many
-  // cells after every release up to R5_TOP, so that pool B sweeps down
-  // through the band just above RESERVE_CELLS while class 5 starts.
   localparam int R5_RESERVE = RESERVE_CELLS_LEAST;
   localparam int R5_RACE_MARGIN = 16;  // two refill reads
 
@@ -472,8 +469,6 @@
     int     jumbos = 60;
     int     release_max = 300;
     int     hold_max = 3000;
-    int     step = 0;
-    int     top = 0;
     longint last_refresh;
     spill = 917;
     if (full) begin
@@ -490,10 +485,6 @@
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
-    void'($value$plusargs("R5_STEP=%d", step));
-    void'($value$plusargs("R5_TOP=%d", top));
-    if (top < refill) top = refill;
-    if (spill <= top) spill = top + 24;
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(R5_RESERVE));
     model.cfg.spill.reserve_cells = CELL_CNT_W'(R5_RESERVE);
@@ -539,10 +530,6 @@
         pause_classes(8'h0F, 65535);
         last_refresh = now;
       end
-      if (step > 0 && refill < top) begin
-        refill = (refill + step > top) ? top : refill + step;
-        for (int k = 0; k < 4; k++) set_spill_cells(k, spill, refill);
-      end
     end
     repeat (4000) begin
       @(posedge clk);
@@ -551,7 +538,7 @@
     end
     gtm_pool_probe_pkg::collect = 1'b0;
     r5_sofs(starts, starts_refilling, starts_short, starts_close, least_short);
-    $display("deep r5 reserve: RESERVE_CELLS %0d, SPILL_CELLS %0d and REFILL_CELLS %0d for classes 0 to 3 at the end",
+    $display("deep r5 reserve: RESERVE_CELLS %0d, SPILL_CELLS %0d and REFILL_CELLS %0d for classes 0 to 3",
              R5_RESERVE, spill, refill);
     $display("deep r5 reserve: %0d class 5 starts in pool B, %0d with refill reads outstanding, %0d of those with o_avail_cells under RESERVE_CELLS and one maximum frame, %0d within %0d cells of RESERVE_CELLS (least %0d)",
              starts, starts_refilling, starts_short, starts_close, R5_RACE_MARGIN, least_short);
