@@ -281,14 +281,18 @@
   // 65,535 quanta, so the far end's frames fill the deep buffer past XOFF.
   // The pool limit is cut to the headroom plus 1 MB so that the run reaches
   // it, as in the lossless tests.
-  localparam int LONG_PAUSE_EVERY = 400_000;
+  localparam int LONG_PAUSE_EVERY = 200_000;
   localparam int LONG_PAUSE_QUANTA = 65535;
 
   bit long_pauses_on = 1'b0;
 
+  // The first long pause waits for the far end's first frames to cross the
+  // fiber, or it runs out before anything arrives
   task automatic local_long_pauses();
-    longint last_long = now;
+    longint last_long;
+    wait_cycles(u_span.delay_cycles);
     u_local.send_pfc(8'hFF, all_times(LONG_PAUSE_QUANTA));
+    last_long = now;
     while (long_pauses_on) begin
       wait_cycles($urandom_range(1000, 6000));
       if (!long_pauses_on) break;
