@@ -5,13 +5,16 @@ We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
 tail in the cell pool, append progress in the cell pool with joins, one
 writer per tail across the hand-over of a class in pool B, and occupancy and
-data order of the FIFO wrapper. Cell conservation and the read order across
-a hand-over are checked only to a bounded depth, below the reachable
+data order of the FIFO wrapper. Cell conservation closes by k-induction
+only on the condition that every write finds a ready cell, which is not
+proved, and is otherwise checked to a bounded depth. The read order across
+a hand-over is checked only to a bounded depth, below the reachable
 diameter.
-``make formal`` runs every task of
-every ``.sby`` file under ``dv/formal``, three at a time (``FORMAL_JOBS``),
-prints one line a proof and fails on any proof that fails, is left undecided,
-errors or runs past 15 minutes (``FORMAL_TIMEOUT``).
+
+``make formal`` runs every task of every ``.sby`` file one folder below
+``dv/formal``, three at a time (``FORMAL_JOBS``), prints one line a proof
+and fails on any proof that fails, is left undecided, errors or runs past
+1,800 s (``FORMAL_TIMEOUT``).
 
 Yosys reads the designs through ``read_slang``, which takes only immediate
 assertions. Every property is therefore written twice: as an immediate
@@ -404,7 +407,8 @@ Allocator timing
 counts in ``o_avail_cells`` one cycle after its release but reaches a ready
 queue four cycles after it (bitmap, summary, search, queue). With the
 admission rule of the design notes alone (four available cells at a
-writer-0 SOF), ``abc bmc3`` finds a trace of 18 cycles in which it fails.
+writer-0 SOF), ``abc bmc3`` finds a trace of 18 cycles in which it fails
+(task ``no_lag`` of ``dv/formal/cell/induction/ready.sby``, run by hand).
 Four cells are available at the SOF, two of them in the ready queues and two
 released by the reader and the scrap record in the cycle before. The SOF
 and the next beat take the two ready cells and the third beat finds both
@@ -418,8 +422,8 @@ the one write a cycle takes them. The proof size shrinks the frame and
 keeps the lag, so the conserve, count and list tasks admit an ingress frame
 only with ``FRAME_CELLS`` available besides the cells released in the last
 three cycles. With that rule, ``a_alloc_ready`` alone passed a bounded check
-to depth 18 (steps 0 to 17, ``abc bmc3``, 24 min, stopped by its time-out at
-step 18). ``gtm_cell`` accepts any ``FRAME_CELLS`` from 2, so a reduced pool
+to depth 18 (task ``lag``, steps 0 to 17, ``abc bmc3``, 24 min, stopped by
+a time-out while on step 18). ``gtm_cell`` accepts any ``FRAME_CELLS`` from 2, so a reduced pool
 with an admission threshold near the lag is exposed to this. We propose
 that ``gtm_cell`` check ``FRAME_CELLS`` against the lag in its parameter
 assertion, or that the pool count a release as available only once it is in
@@ -434,7 +438,55 @@ induction like the rest.
 Result
 """"""
 
-RESULT_PLACEHOLDER
+The induction tasks are in ``dv/formal/cell/induction/list.sby`` and run by
+hand (``sby -f list.sby list`` in that folder). They are not in
+``make formal``, which only runs the ``.sby`` files one folder below
+``dv/formal``, because ``list`` does not pass. Both are k-induction with
+k = 2 (``smtbmc`` with bitwuzla). The times are wall times on the shared
+machine at a load of about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``list``: every assertion of the conserve task and the list
+       invariants
+     - base case passes, the induction step fails on ``a_alloc_ready``
+     - 13.5 min
+   * - ``assumed``: the same, with ``a_alloc_ready`` and the allocators'
+       take check turned into assumptions
+     - base case passes, the induction step fails (see below)
+     - 10.8 min
+
+A counterexample to the induction step names only the assertions it breaks,
+so the failure of ``list`` on ``a_alloc_ready`` does not show that the rest
+is inductive. The ``assumed`` task turns that check into an assumption to
+find out. Its ``chformal`` line names the two ready checks by source line
+(``gtm_cell.sv`` and ``gtm_cell_alloc.sv``), so it must follow those files.
+We made three runs of ``assumed``. The first failed the step on
+``a_inv_link``, because the last written cell of an open frame had no tie
+between its place in the frame and the harness's beat count, and the link
+rule now carries it. The second failed on ``a_conservation`` and
+``a_cell_places`` from a state in which the pool's cell count of the open
+ingress frame (``wr0_cells_r``) was not zero with no frame open, so that a
+one-cell errored frame took more cells off its class than it held. That
+count is now tied to the harness's. The third run, with both fixes, was not
+finished when this note was written. Conservation at four cells per class is
+therefore still not proved by induction. The best result is the base case
+at depth 2 of both tasks with every invariant above, and each step failure
+so far has been a missing tie between ghost and pool state rather than a
+fault of the pool, except ``a_alloc_ready``, which needs the allocator
+timing invariant.
+
+About half of each run is spent reading the harness, whose per-cell and
+per-slot loops unroll to a large netlist.
+
+In ``make formal`` conservation stays a bounded check: ``cell_cell_conserve``
+to depth 7 with the RTL's formal checks, ``cell_cell_count`` to depth 8 and
+``cell_handover_conserve`` to depth 8, all far below the reachable
+diameter.
 
 No RTL parameter shortens the reachable diameter at this size. The harness
 runs the smallest pool ``gtm_cell`` accepts (``NUM_CELLS`` 32), the number
@@ -808,15 +860,14 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` ran the 14 proofs two at a time (``FORMAL_JOBS=2``) on a
-shared machine with a load of about 16 on 8 cores, while other Verilator
-builds, proofs and a layout ran beside it. The whole target took 15 min 58 s.
-The times are wall times from that one run and are much slower than on an
-idle machine, where the target has not been timed with these tasks. An
-earlier run of the same tasks, without the ``a_inv_*`` assertions, took
-20 min 24 s at a load between 14 and 24, and there ``cell_handover_order``
-took 780 s. The time-out of each proof is 1,800 s, because CI runs the proofs
-beside the bench builds.
+``make formal`` ran the 14 proofs two at a time (``FORMAL_JOBS=2``) on the
+shared machine at a load of about 20 on 8 cores, with bench builds, other
+proofs and a layout beside it, after the release-lag rule was added to the
+harness. The times below are wall times from that run. ``cell_cell_conserve``
+took 735 s against 304 s in an earlier run at a load of about 16, and we did
+not separate the effect of the load from that of the new rule. The time-out
+of each proof is 1,800 s, because CI runs the proofs beside the bench
+builds.
 
 .. list-table::
    :header-rows: 1
@@ -828,11 +879,11 @@ beside the bench builds.
    * - ``adm_adm_prove``
      - smtbmc bitwuzla
      - proved, k-induction with k = 5
-     - 61 s
+     - 71 s
    * - ``adm_adm_cover``
      - smtbmc bitwuzla
      - every cover reached by depth 24
-     - 21 s
+     - 22 s
    * - ``cell_alloc``
      - smtbmc bitwuzla
      - proved, k-induction with k = 6, with the RTL's checks
@@ -840,45 +891,45 @@ beside the bench builds.
    * - ``cell_cell_conserve``
      - smtbmc bitwuzla
      - bounded, depth 7, with the RTL's checks
-     - 304 s
+     - 735 s
    * - ``cell_cell_count``
      - smtbmc bitwuzla
      - bounded, depth 8
-     - 84 s
+     - 169 s
    * - ``cell_cell_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 10 s
+     - 26 s
    * - ``cell_cell_progress``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1, joins free
-     - 238 s
+     - 724 s
    * - ``cell_handover_writer``
      - smtbmc bitwuzla
      - proved, k-induction with k = 2
-     - 10 s
+     - 28 s
    * - ``cell_handover_order``
      - smtbmc bitwuzla
      - bounded, depth 10
-     - 583 s
+     - not finished when this note was written (583 s in the earlier run)
    * - ``cell_handover_cover``
      - smtbmc bitwuzla
      - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read``
        at step 9
-     - 149 s
+     - 317 s
    * - ``cell_handover_conserve``
      - smtbmc bitwuzla
      - bounded, depth 8, with the RTL's checks
-     - 119 s
+     - 352 s
    * - ``fifo_fifo_depth4``
      - abc pdr
      - proved
-     - 1 s
+     - 4 s
    * - ``fifo_fifo_depth3``
      - abc pdr
      - proved
-     - 9 s
+     - 25 s
    * - ``fifo_fifo_depth32``
      - smtbmc bitwuzla
      - proved, k-induction with k = 1
-     - 2 s
+     - 3 s
