@@ -677,7 +677,7 @@ module fv_cell
       a_issue_held: assert (!u_dut.rd_issue || u_dut.issue_held);
 
       // Harness beat counts
-      assert (wr0_open_r == (wr0_cnt_r != '0));
+      assert (wr0_open_r == (wr0_cnt_r != '0) && u_dut.u_write.wr0_cells_r == wr0_cnt_r);
       for (int c = 0; c < NUM_CLASSES; c++) begin
         assert (wr1_open_r[c] == (wr1_cnt_r[c] != '0)
                 && int'(wr1_cnt_r[c]) < FRAME_CELLS);  // a_inv_wr1_count
