@@ -458,7 +458,7 @@ machine at a load of about 20.
    * - ``assumed``: the same, with ``a_alloc_ready`` and the allocators'
        take check turned into assumptions
      - base case passes, the induction step fails (see below)
-     - 10.8 min
+     - 12.0 min
 
 A counterexample to the induction step names only the assertions it breaks,
 so the failure of ``list`` on ``a_alloc_ready`` does not show that the rest
@@ -472,9 +472,14 @@ rule now carries it. The second failed on ``a_conservation`` and
 ``a_cell_places`` from a state in which the pool's cell count of the open
 ingress frame (``wr0_cells_r``) was not zero with no frame open, so that a
 one-cell errored frame took more cells off its class than it held. That
-count is now tied to the harness's. The third run, with both fixes, was not
-finished when this note was written. Conservation at four cells per class is
-therefore still not proved by induction. The best result is the base case
+count is now tied to the harness's. The third run, with both fixes, took
+12.0 min and failed the step on the reader's return-slot rule (a table fetch
+returns only while the class has its head slot and not its next slot), from
+a state in which a fetch was in flight for a class whose slots did not allow
+it. The fetch in flight must still be tied to the class's slot and table
+counts (``fetch_valid_r``, ``fetch_class_r``, ``stored_r``), and we stopped
+there. Conservation at four cells per class is therefore still not proved
+by induction. The best result is the base case
 at depth 2 of both tasks with every invariant above, and each step failure
 so far has been a missing tie between ghost and pool state rather than a
 fault of the pool, except ``a_alloc_ready``, which needs the allocator
