@@ -916,7 +916,7 @@ builds.
    * - ``cell_handover_order``
      - smtbmc bitwuzla
      - bounded, depth 10
-     - not finished when this note was written (583 s in the earlier run)
+     - 1459 s
    * - ``cell_handover_cover``
      - smtbmc bitwuzla
      - ``c_join_run`` reached at step 3, ``c_side_read`` and ``c_run_read``
