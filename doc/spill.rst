@@ -425,8 +425,12 @@ Staged frames of the class
     refill rule (8 of the 12 cells are for a read issued in the same cycle);
   - local TX does not pause its class (``i_tx_paused[c]`` clear).
 
-  It reserves its cells while it is written, and its charge is returned at its
-  append like any refilled frame.
+  It reserves all its ``ceil(len/64)`` cells in the cycle it is dispatched,
+  ahead of its SOF on writer 1, and the reservation falls by one for each
+  cell writer 1 takes. Its ring is caught up, so the class holds no unused
+  guarantee, and ``o_pb_resv`` rises in one step by the frame's cells less any
+  that writer 1 has already taken. Its charge is returned at its append like
+  any refilled frame.
 
 Join request
   The spill unit raises ``o_pb_join[c]`` for one cycle when its own epoch of

@@ -169,6 +169,73 @@
     finish_test();
   endtask
 
+  // DRAIN-THROUGH RESERVATION
+  // Class 1 spills every frame while its ring stays caught up, so every frame
+  // drains through. From the fourth cycle after a frame's SOF on writer 1,
+  // o_pb_resv must cover the frame's cells that writer 1 has not yet taken,
+  // because o_pb_resv trails the unit's reservations by two cycles and the
+  // frame was reserved before its SOF.
+  int dt_frames = 0;
+  int dt_short = 0;
+  int dt_worst = 0;
+  bit dt_open = 1'b0;
+  int dt_written;
+  int dt_resv_q[$];
+  int dt_done_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dt_open = 1'b0;
+    end else begin
+      if (dt_open) begin
+        dt_resv_q.push_back(int'(pb_resv));
+        dt_done_q.push_back(dt_written);
+      end
+      if (pb_valid && pb_ready) begin
+        if (pb_beat.sof) begin
+          dt_open = 1'b1;
+          dt_written = 0;
+          dt_resv_q.delete();
+          dt_done_q.delete();
+        end
+        dt_written++;
+        if (pb_beat.eof && dt_open) begin
+          dt_open = 1'b0;
+          dt_frames++;
+          for (int i = 4; i < dt_resv_q.size(); i++) begin
+            if (dt_resv_q[i] < dt_written - dt_done_q[i]) begin
+              dt_short++;
+              if (dt_written - dt_done_q[i] - dt_resv_q[i] > dt_worst) begin
+                dt_worst = dt_written - dt_done_q[i] - dt_resv_q[i];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_drain_resv();
+    start();
+    entry_mode[1] = 1;
+    rate_gbps = 100;
+    for (int i = 0; i < 40; i++) begin
+      push_frame(1, random_len(2000, 9212));
+    end
+    wait_sent();
+    wait_quiet(200_000);
+    $display("%0d frames on writer 1, %0d HBM write bursts, %0d cycles with o_pb_resv short of the unwritten cells, by %0d at most",
+             dt_frames, u_hbm.write_bursts, dt_short, dt_worst);
+    if (entries[1] == 0) fail("class 1 never entered spill mode");
+    if (u_hbm.write_bursts != 0) fail("frames went through the ring, not all drained through");
+    if (dt_frames != 40) fail($sformatf("%0d of 40 frames reached writer 1", dt_frames));
+    if (dt_short != 0) begin
+      fail($sformatf("o_pb_resv fell short of a drain-through frame's unwritten cells in %0d cycles, by %0d cells at most",
+                     dt_short, dt_worst));
+    end
+    finish_test();
+  endtask
+
   task automatic run_limit_test(input string name);
     case (name)
       "refill_alone_9212":      test_refill_alone(9212, 9212, 300, 50);
@@ -177,6 +244,7 @@
       "guarantee_reserve_none": test_guarantee_reserve(-20);
       "guarantee_reserve_full": test_guarantee_reserve(400);
       "seg_min_eight":          test_seg_min_eight();
+      "drain_resv":             test_drain_resv();
       default:                  fail($sformatf("unknown test '%s'", name));
     endcase
   endtask
