@@ -1505,6 +1505,7 @@ module tb_spill;
   `SPILL_TEST({"guarantee_reserve_none"},           test_guarantee_reserve(-20))
   `SPILL_TEST({"guarantee_reserve_full"},           test_guarantee_reserve(400))
   `SPILL_TEST({"seg_min_eight"},                    test_seg_min_eight())
+  `SPILL_TEST({"drain_resv"},                       test_drain_resv())
 
 `undef SPILL_TEST
 
