@@ -40,30 +40,48 @@ module tb_adm;
     end
   end
 
-`define GTM_ADM_RUN(ENV) \
-    case (kind) \
-      "charge":     ENV.t_charge(); \
-      "alpha":      ENV.t_alpha(); \
-      "hysteresis": ENV.t_hysteresis(); \
-      "global":     ENV.t_global(); \
-      "lossy":      ENV.t_lossy(); \
-      "overrun":    ENV.t_overrun(); \
-      "headroom":   ENV.t_headroom(); \
-      "spill_set":  ENV.t_spill_set(); \
-      "spill_exit": ENV.t_spill_exit(); \
-      "handover":   ENV.t_handover(); \
-      "latency":    ENV.t_latency(); \
-      "reset":      ENV.t_reset(); \
-      "random":     ENV.t_random(frames); \
-      "room_edge":  ENV.t_room_edge(); \
-      "reserve_off": ENV.t_reserve_off(); \
-      "raised_level": ENV.t_raised_level(); \
-      "handover_room": ENV.t_handover_room(); \
-      default: begin \
-        $display("TEST FAILED: unknown test %s", test_name); \
-        $finish; \
-      end \
-    endcase
+  // TEST DISPATCH
+  // Every test of either variant runs in its own process, so Verilator writes
+  // each into its own C++ function rather than one function holding every
+  // test body of both variants.
+  bit test_started = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+`define GTM_ADM_TEST_OF(ENV, UNIT, KIND, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (unit == UNIT && kind == KIND) begin \
+      test_claimed = 1'b1; \
+      ENV.CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+`define GTM_ADM_TEST(KIND, CALL) \
+  `GTM_ADM_TEST_OF(u_l2s, "l2s", KIND, CALL) \
+  `GTM_ADM_TEST_OF(u_s2l, "s2l", KIND, CALL)
+
+  `GTM_ADM_TEST("charge",        t_charge())
+  `GTM_ADM_TEST("alpha",         t_alpha())
+  `GTM_ADM_TEST("hysteresis",    t_hysteresis())
+  `GTM_ADM_TEST("global",        t_global())
+  `GTM_ADM_TEST("lossy",         t_lossy())
+  `GTM_ADM_TEST("overrun",       t_overrun())
+  `GTM_ADM_TEST("headroom",      t_headroom())
+  `GTM_ADM_TEST("spill_set",     t_spill_set())
+  `GTM_ADM_TEST("spill_exit",    t_spill_exit())
+  `GTM_ADM_TEST("handover",      t_handover())
+  `GTM_ADM_TEST("latency",       t_latency())
+  `GTM_ADM_TEST("reset",         t_reset())
+  `GTM_ADM_TEST("random",        t_random(frames))
+  `GTM_ADM_TEST("room_edge",     t_room_edge())
+  `GTM_ADM_TEST("reserve_off",   t_reserve_off())
+  `GTM_ADM_TEST("raised_level",  t_raised_level())
+  `GTM_ADM_TEST("handover_room", t_handover_room())
+
+`undef GTM_ADM_TEST
+`undef GTM_ADM_TEST_OF
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "l2s_charge";
@@ -85,14 +103,19 @@ module tb_adm;
     repeat (4) @(posedge clk);
     #1;
 
-    if (unit == "l2s") begin
-      `GTM_ADM_RUN(u_l2s)
-    end else if (unit == "s2l") begin
-      `GTM_ADM_RUN(u_s2l)
-    end else begin
+    if (unit != "l2s" && unit != "s2l") begin
       $display("TEST FAILED: unknown unit in %s", test_name);
       $finish;
     end
+    test_started = 1'b1;
+
+    // Every dispatch process has woken by the next edge
+    @(posedge clk);
+    if (!test_claimed) begin
+      $display("TEST FAILED: unknown test %s", test_name);
+      $finish;
+    end
+    wait (test_done);
 
     done = 1'b1;
     if (u_l2s.errors + u_s2l.errors != 0) begin

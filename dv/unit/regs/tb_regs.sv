@@ -1469,31 +1469,45 @@ module tb_regs;
     end
   endtask
 
-  task automatic run_directed(input string name);
-    case (name)
-      "c1_clear_read":       case_c1_clear_read();
-      "c1_clear_sweep":      case_c1_clear_sweep();
-      "c2_clear_all_fold":   case_c2_clear_all_fold();
-      "c3_clear_event":      case_c3_clear_event();
-      "c4_reset_live":       case_c4_reset_live();
-      "c5_high_latch":       case_c5_high_latch();
-      "c6_other_clear":      case_c6_other_clear();
-      "c7_deep_events":      case_c7_deep_events();
-      "map_reset":           test_map_reset();
-      "map_access":          test_map_access();
-      "map_limits":          test_map_limits();
-      "spill_lock":          test_spill_lock();
-      "apb_back_to_back":    test_apb_back_to_back();
-      "irq_causes":          test_irq_causes();
-      "event_map":           test_event_map();
-      "counter_wrap":        test_counter_wrap();
-      "counter_latch":       test_counter_latch();
-      "unaligned":           test_unaligned();
-      "status_timing":       test_status_timing();
-      "reset_mid_transfer":  test_reset_mid_transfer();
-      default:               fail($sformatf("unknown test %s", name));
-    endcase
-  endtask
+  // TEST DISPATCH
+  // Every directed test runs in its own process, so Verilator writes each into
+  // its own C++ function rather than one function holding every test body.
+  bit test_started = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+`define REGS_TEST(NAMES, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test inside NAMES) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `REGS_TEST({"c1_clear_read"},      case_c1_clear_read())
+  `REGS_TEST({"c1_clear_sweep"},     case_c1_clear_sweep())
+  `REGS_TEST({"c2_clear_all_fold"},  case_c2_clear_all_fold())
+  `REGS_TEST({"c3_clear_event"},     case_c3_clear_event())
+  `REGS_TEST({"c4_reset_live"},      case_c4_reset_live())
+  `REGS_TEST({"c5_high_latch"},      case_c5_high_latch())
+  `REGS_TEST({"c6_other_clear"},     case_c6_other_clear())
+  `REGS_TEST({"c7_deep_events"},     case_c7_deep_events())
+  `REGS_TEST({"map_reset"},          test_map_reset())
+  `REGS_TEST({"map_access"},         test_map_access())
+  `REGS_TEST({"map_limits"},         test_map_limits())
+  `REGS_TEST({"spill_lock"},         test_spill_lock())
+  `REGS_TEST({"apb_back_to_back"},   test_apb_back_to_back())
+  `REGS_TEST({"irq_causes"},         test_irq_causes())
+  `REGS_TEST({"event_map"},          test_event_map())
+  `REGS_TEST({"counter_wrap"},       test_counter_wrap())
+  `REGS_TEST({"counter_latch"},      test_counter_latch())
+  `REGS_TEST({"unaligned"},          test_unaligned())
+  `REGS_TEST({"status_timing"},      test_status_timing())
+  `REGS_TEST({"reset_mid_transfer"}, test_reset_mid_transfer())
+
+`undef REGS_TEST
 
   // RUN
   initial begin
@@ -1507,6 +1521,10 @@ module tb_regs;
     repeat (16) next_cycle();
     rst_n = 1'b1;
 
+    // The random modes stay in this process. Their events are drawn in the
+    // same time step as the transfers (#0.05 rounds to the 100 ps precision),
+    // and from another process the two would draw random values in another
+    // order.
     case (test)
       "random", "dense", "hot", "clears", "reset": begin
         case (test)
@@ -1545,7 +1563,15 @@ module tb_regs;
         min_nonzero = SLOTS / 4;
       end
       default: begin
-        run_directed(test);
+        test_started = 1'b1;
+
+        // Every dispatch process has woken by the next edge
+        @(posedge clk);
+        if (!test_claimed) begin
+          fail($sformatf("unknown test %s", test));
+          test_done = 1'b1;
+        end
+        wait (test_done);
         if (test == "c4_reset_live") min_nonzero = 0;
       end
     endcase
