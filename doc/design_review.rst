@@ -451,9 +451,23 @@ bench's ``tests.txt``.
        ``RESERVE_CELLS`` floor covers the two writers' claims in that window
        but not a guarantee claim
      - high
-     - Open. Taking a guarantee only from the free cells beyond
-       ``RESERVE_CELLS`` would leave the floor to the claims in flight
-     - Not reached in simulation
+     - A guarantee takes only free cells beyond ``RESERVE_CELLS`` and 10 more
+       in the spill unit's view (SP1), so after a claim the unit's view still
+       holds the room admission needs, and the ``RESERVE_CELLS`` floor covers
+       the claims that follow in the window. The top level asserts that pool
+       B's free cells less every reservation (``o_avail_cells``) stay at zero
+       or above, and the testbench binds the same property into pool B
+     - Spill bench ``guarantee_reserve_part``, ``guarantee_reserve_none``,
+       ``guarantee_reserve_full`` (the claim rule); assertion
+       ``a_pool_b_avail_floor`` of ``gtm_top`` and ``p_avail_floor`` bound
+       into pool B, in every top test. Top ``deep_m4_window`` looks for the
+       three claims within 8 cycles near the floor but does not reach them
+       (listed as a known failure). At the smallest refill target every
+       spilled jumbo frame of the test drains through, so no ring takes data.
+       By reasoning, not measured, a large guarantee claim and a 144-cell
+       drain-through cannot meet in one window on the earlier RTL either,
+       because staging dispatches one frame at a time. The −133 case then
+       needs a large claim behind a short frame, which the new rule closes
    * - HR1
      - Six lossless classes of 65-byte frames spill together and sit at their
        480-cell refill limit, leaving pool B 1,200 cells free less
@@ -489,25 +503,13 @@ bench's ``tests.txt``.
        whose writer-1 frames wait for their append, without which class 7
        could wait for seven other classes' appends
      - low
-     - The ordering notes state the bound once, 48 cycles after
-       ``o_pb_join`` (24 for the last append, then 24 for the round robin),
-       say that it replaces the 24 cycles of the deep path notes and row H8,
-       and that a class with waiting writer-1 frames is passed over. The
-       request is described as following the EOF beat, without a count of
-       cycles. The deep path notes belong to the spill unit and are not
-       changed here
+     - The join is taken at most 48 cycles after ``o_pb_join`` (24 for the
+       last append, then 24 for the round robin), in the ordering notes and
+       the deep path notes alike, and a class with waiting writer-1 frames is
+       passed over. The request is described as following the EOF beat,
+       without a count of cycles
      - Formal ``cell_handover_writer`` (``a_join_after_append``) and cover
        ``c_join_held``
-     - A guarantee takes only free cells beyond ``RESERVE_CELLS`` and 10 more
-       in the spill unit's view (SP1), so after a claim the unit's view still
-       holds the room admission needs, and the ``RESERVE_CELLS`` floor covers
-       the claims that follow in the window. The top level asserts that pool
-       B's free cells less every reservation (``o_avail_cells``) stay at zero
-       or above, and the testbench binds the same property into pool B
-     - Spill bench ``guarantee_reserve_part``, ``guarantee_reserve_none``,
-       ``guarantee_reserve_full`` (the claim rule); assertion
-       ``a_pool_b_avail_floor`` of ``gtm_top`` and ``p_avail_floor`` bound
-       into pool B, in every top test
    * - L1
      - Found by reasoning. With ``SEG_COUNT`` 1 a ring that fills its only
        segment never releases it, because a release waits for the successor

@@ -340,8 +340,9 @@ after its EOF beat (``QUEUE_DEPTH x (AGE_LIMIT + 1)`` of the cell pool), and
 that beat is taken before the request, so the count is zero at most 24
 cycles after ``o_pb_join``. From then the round robin takes the join within
 24 cycles, three for each of the eight classes, as before. A join is
-therefore taken at most 48 cycles after ``o_pb_join``. This figure replaces
-the 24 cycles given in the deep path notes and in review row H8.
+therefore taken at most 48 cycles after ``o_pb_join``, the figure of the
+deep path notes. Row H8 of the review record gave 24 cycles, before this
+test was added.
 The pipeline model still lets the join overtake the append, so it checks
 more interleavings than the RTL now has.
 

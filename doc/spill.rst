@@ -486,9 +486,11 @@ Join in pool B
   round-robin order from the class after the last one joined. The span
   receive port carries at most two beats in any three cycles (see the
   interface specification), and neither PFC receive nor admission adds a beat,
-  so writer 0 is idle at least once in every three cycles. A join is therefore
-  taken at most 24 cycles (three for each of the eight classes) after its
-  request. It is described under the cell pools in the design notes. The join
+  so writer 0 is idle at least once in every three cycles. A join also waits
+  until every writer-1 frame of its class that has ended is appended, which
+  takes at most 24 cycles, and the round robin then takes it within 24 more
+  (three for each of the eight classes). A join is therefore taken at most 48
+  cycles after its request. It is described under the cell pools in the design notes. The join
   never searches a RAM and needs one link write. The frame table entry it
   implies is written later, at an append.
 
@@ -646,7 +648,7 @@ Latencies and counts
    * - ``o_pb_join`` after the last older frame's EOF beat on writer 1
      - 1 cycle
    * - Join taken after ``o_pb_join``
-     - at most 24 cycles
+     - at most 48 cycles
 
 Room
   ``o_room`` means room for one maximum frame plus 4 beats, the most that can
