@@ -235,7 +235,7 @@ Tests in make test-top
        spills. The backlog then drains in order with other classes flowing
      - Per-class order across the SRAM to HBM transitions, spill counters
    * - ``deep_line_rate``
-     - ``SPILL_CELLS`` 200 and ``REFILL_CELLS`` 160 on every class, a short
+     - ``SPILL_CELLS`` 500 and ``REFILL_CELLS`` 448 on every class, a short
        pause of every class, then 1,200 frames of every size at line rate:
        local TX at 97 Gb/s or more while the classes run through HBM
      - Line rate through the HBM path
@@ -243,14 +243,24 @@ Tests in make test-top
      - 2,000 frames each way at 60% load without pauses: no byte written to
        HBM and the spill clock enable high in under 1% of cycles
      - Power target
-   * - ``handover_exit_60``, ``handover_exit_65``, ``handover_exit_300``,
-       ``handover_exit_1500``, ``handover_exit_9212``
-     - A local pause of class 0 for 20,000 cycles under a steady 60% load of
-       frames of one size from span RX, then XON. The class must leave spill
-       mode within 300,000 cycles, and over the next 200,000 cycles no byte
-       may be written to HBM and the spill clock enable may be high in under
-       1% of cycles. The time from the XON to the exit is printed
-     - Spill exit by hand-over, power target after a pause
+   * - ``deep_m4_window``
+     - Class 0 holds pool B near ``RESERVE_CELLS`` while classes 1, 2 and 5
+       send jumbo frames at line rate. The test looks for a guarantee claim,
+       a drain-through frame and an admission start within 8 cycles and
+       prints the cycle of each
+     - Pool B's free cells less reservations at zero or above on every cycle
+       (review row M4)
+   * - ``deep_seg_least``
+     - ``SEG_COUNT`` writes below 9 refused with ``PSLVERR``, then a run at 9
+       segments with every class spilling: drops counted in
+       ``SEG_DROP_FRAMES``, every other frame once and in order, the rings
+       drained and ``SPILL_MODE`` zero at the end
+     - Smallest ring area (review row L1)
+   * - ``deep_refill_least``
+     - ``REFILL_CELLS`` 447 refused, class 0 at 448 with 500 ns reads and 20%
+       backpressure: local TX at line rate over 100,000 cycles while the
+       class spills
+     - Smallest refill target (review row L2)
    * - ``deep_pause_refill``
      - Class 0 spills under a local pause. After the local XON, once refill
        reads are outstanding, the far extender pauses every priority on span
@@ -784,16 +794,23 @@ Spill hand-over tests
 ---------------------
 
 ``handover_60``, ``_65``, ``_300``, ``_1500``, ``_9212`` and ``_mix`` hold
-class 3 under one local pause until it spills, with 60% load of one frame
-size (or the random mix) from the far end, 500 ns reads and 20% write
-backpressure. After the XON the class must leave spill mode while the load
-continues, and in the next ``WINDOW`` cycles (50,000 in ``make test-top``,
-200,000 in the long list) no byte may reach HBM and the spill clock enable may
-be high in under 1% of cycles. The model checks order and exactly-once on
-every frame. The time from the end of the pause to the exit is printed.
+class 3 under one local pause of at least 20,000 cycles, until four HBM bursts
+are written, with 60% load of one frame size (or the random mix) from the far
+end, 500 ns reads and 20% write backpressure. After the XON the spill bit must
+fall within 150,000 cycles and the join follow within 100,000, with no entry
+between them. In the 200,000 cycles after the join no byte may reach HBM, the
+spill clock enable may be high in under 1% of cycles and the class may not
+spill again. From the spill-bit fall on, every frame decoded from the HBM
+write data must have been admitted before the hand-over. The model checks
+order and exactly-once on every frame. Both times from the end of the pause,
+to the spill-bit fall and to the join, are printed.
+
+Every hand-over test also fails on a join of a class while a writer-1 frame
+of that class has had its EOF beat and not yet its append (ordering finding
+6), and on an entry below the raised entry level of a class just handed over.
 ``handover_churn`` sends random sizes at 70% load on classes 0 to 3, with
 random local pauses of 500 to 5,000 quanta on them every 2,000 to 8,000
-cycles and spill and refill targets of 300 and 200 cells. The pauses are kept
+cycles and spill and refill targets of 520 and 448 cells. The pauses are kept
 this short so that a class's ring can fall back within the near distance
 between them and the class can leave spill mode by a hand-over while its
 traffic continues. The test needs at least 16 exits, every entry matched by
@@ -831,13 +848,14 @@ level:
   differs from admission's epoch of its class in that cycle, that is, an
   older frame still on its way to staging after its class was handed over;
 - finding 6: a join (pool B's epoch of the class toggles) while a writer-1
-  frame of the class has had its EOF beat but not its append, followed by a
-  writer-0 SOF of the class before that append.
+  frame of the class has had its EOF beat but not its append. Pool B holds
+  such a join back, so this case is an error.
 
 ``handover_after_entry`` needs at least 10 exits, a spill episode of at most
 8 cycles and one case of finding 5. ``handover_join_before_append`` needs at
-least 10 exits and one case of finding 6. Both need every hand-over joined at
-the end and print the counts.
+least 40 joins, one of them within 32 cycles of a writer-1 EOF of its class,
+and no case of finding 6. Both need every hand-over joined at the end, end
+with the 200,000-cycle window of the size tests and print the counts.
 
 Headroom at distance
 --------------------
