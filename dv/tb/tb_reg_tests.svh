@@ -905,7 +905,7 @@
     deep_setup();
     u_local.send_pfc(8'h20, one_time(5, 65535));
     wait_cycles(300);
-    send_frames(PORT_SPAN, 200, 1000, 1500, 8'h20);
+    send_frames(PORT_SPAN, 560, 1000, 1500, 8'h20);
     start = now;
     mode = '0;
     while (!mode[5] && now - start < 100_000) begin
@@ -915,7 +915,7 @@
     if (!mode[5]) tb_error("class 5 never spilled");
     while (u_span.pending() > 0) wait_cycles(100);
     u_local.send_pfc(8'h20, one_time(5, 0));
-    drain(300_000);
+    drain(600_000);
     set_spill_enable(1'b0);
     apb_sync();
     start = now;
@@ -928,7 +928,8 @@
 
     newest = seg_written_top;
     $display("reg seg held: segments 0 to %0d written, SPILL_MODE %h", newest, mode);
-    if (newest < 2) tb_error($sformatf("only segments 0 to %0d written, three or more expected", newest));
+    // Past the SEG_COUNT floor of 9, so both refusals come from the held segments
+    if (newest < 9) tb_error($sformatf("only segments 0 to %0d written, ten or more expected", newest));
     expect_value("SEG_USED", 16'h060C, 32'd1);
     apb_expect(1'b1, 16'h0514, 32'(newest), 1'b1, dummy);
     apb_expect(1'b1, 16'h0514, 32'(newest + 1), 1'b1, dummy);

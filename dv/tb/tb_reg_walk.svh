@@ -112,8 +112,10 @@
     u_apb.write(16'h0514, 32'd0, 1'b1);
     u_apb.write(16'h0514, 32'd1025, 1'b1);
     expect_word("SEG_COUNT", 16'h0514, 32'd1024);
-    u_apb.write(16'h0514, 32'd1);
-    expect_word("SEG_COUNT", 16'h0514, 32'd1);
+    u_apb.write(16'h0514, 32'd8, 1'b1);
+    expect_word("SEG_COUNT", 16'h0514, 32'd1024);
+    u_apb.write(16'h0514, 32'd9);
+    expect_word("SEG_COUNT", 16'h0514, 32'd9);
     u_apb.write(16'h0514, 32'd1024);
     u_apb.write(REG_PORT_BASE[PORT_SPAN] + 16'h08, 32'd511, 1'b1);
     expect_word("SPAN_PAUSE_TIME", REG_PORT_BASE[PORT_SPAN] + 16'h08, 32'hFFFF);
