@@ -44,8 +44,14 @@ classes from on-chip SRAM to rings in HBM.
 - Exit from spill mode by hand-over: a class whose ring is (nearly) caught up
   goes back to pool B at its next SOF with no gap in its traffic. Frames written
   after the switch wait on a per-class side run in pool B that joins the class
-  list in one step once the older frames are in, and per-class epoch bits keep
-  a re-entry during the hand-over in order.
+  list in one step once the older frames are in and appended, and per-class
+  epoch bits keep a re-entry during the hand-over in order. One hand-over is
+  open at a time, and a class just handed over spills again only 512 cells
+  above its spill threshold until it has joined and drained.
+- Register floors that keep the deep path live: `SEG_COUNT` of at least 9,
+  `REFILL_CELLS` of at least 448 (line rate with one class refilling alone at
+  500 ns) and `RESERVE_CELLS` of at least 317. Pool B's free cells less every
+  reservation never fall below zero, which an assertion checks every cycle.
 - Two egress schedulers, strict priority over deficit round robin, pause-aware
   and frame-granular, committing by queued wire time.
 - Per-class 64-bit counters in one register-file macro with per-counter deltas
@@ -107,10 +113,12 @@ quoted as written.
 |---|---|---|
 | Line rate each way, 65-byte client frames | 99.96 Gb/s on local TX and on span TX, 100.00 Gb/s offered | `make test`, top `r13_small` |
 | Line rate through the HBM path, frames of 60 to 9,212 bytes | 100.00 Gb/s on local TX with every frame through HBM | `make test`, top `deep_line_rate` |
-| Line rate through the HBM path, 500 ns read latency, 20% backpressure | 99.8 Gb/s into staging with no stall, 132.6 Gb/s refill | `make test`, spill `line_rate` |
-| 60% load without pauses: no bytes to HBM, spill unit enabled under 1% of cycles | 0 bytes, enabled in 0 of 231,430 cycles | `make test`, top `deep_load60` |
+| Line rate through the HBM path, 500 ns read latency, 20% backpressure | 99.8 Gb/s into staging with no stall, 131.7 Gb/s refill | `make test`, spill `line_rate` |
+| 60% load without pauses: no bytes to HBM, spill unit enabled under 1% of cycles | 0 bytes, enabled in 0 of 231,431 cycles | `make test`, top `deep_load60` |
 | While spilling, at least 95% of bursts full | 98.61% | `make test`, spill `full_bursts` |
-| Exit from spill mode under steady 60% load after one pause (60, 65, 300, 1,500 and 9,212-byte frames) | the class leaves spill mode 26,449, 27,495, 27,196, 27,283 and 27,338 cycles after the pause; in the next 200,000 cycles 512, 3,584, 768, 512 and 1,536 bytes go to HBM (target 0, missed) and the spill clock is enabled in 0.41, 0.80, 0.37, 0.37 and 0.47% of cycles | `make test`, top `handover_exit_*` |
+| Exit from spill mode under steady 60% load after one pause (60, 65, 300, 1,500, 9,212-byte frames and the mix) | spill bit falls 25,795, 26,848, 26,556, 26,681, 27,396 and 26,716 cycles after the pause ends, the join follows at 26,613, 27,807, 27,303, 27,406, 28,307 and 27,640; in the 200,000 cycles after the join 0 bytes go to HBM, the spill clock is enabled in 0 cycles and the class does not spill again; the 4, 3, 1, 0, 0 and 0 frames written to HBM after the spill-bit fall were all admitted before the hand-over | `make test`, top `handover_60`, `_65`, `_300`, `_1500`, `_9212`, `_mix` |
+| Refill target floor (review N8, L2): one class refilling alone at `REFILL_CELLS` 448, 500 ns reads, 20% backpressure | 100.00 Gb/s on local TX over 100,000 cycles with the class spilling throughout, 28 reads in flight at most; `REFILL_CELLS` 447 refused | `make test`, top `deep_refill_least`; spill `refill_alone_9212` (refill 101.3 Gb/s against 99.5 Gb/s in), `refill_alone_mix` |
+| Smallest ring area, every class spilling (review L1) | at `SEG_COUNT` 9 no hang: 648 frames spilled, 96 dropped for want of a segment and counted, the rest delivered once and in order, the rings drained; 8 refused; with 8 segments the spill bench's second round delivers nothing | `make test`, top `deep_seg_least`, spill `seg_min_eight` |
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
 | Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km`, on the RTL before this revision's admission, packer and file-split changes |
@@ -122,7 +130,7 @@ quoted as written.
 | Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101`, which lost 90 frames before the packer fix, passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
 | Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
 | Ring area locked until the join (review N3) | `HBM_BASE_LO` refused with PSLVERR while the spill bits read 0 and `SPILL_MODE.clk_en` 1, taken once the unit is idle | `make test`, top `reg_hbm_clk_en` |
-| `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to 2 written, writes of 2 and 3 refused with PSLVERR and the register left at 1,024, a write of 4 taken | `make test`, top `reg_seg_held` |
+| `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to NEWEST written, writes of NEWEST and NEWEST+1 refused with PSLVERR and the register left at 1,024, a write of NEWEST+2 taken | `make test`, top `reg_seg_held` |
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
 | Many entries and exits, re-entry during a hand-over | 32 entries and exits, 25 hand-overs and joins on four classes with order and exactly-once on every frame; 58 hand-overs, 24 within 8 cycles of an entry; re-entry before the join in 4 of 4 rounds | `make test`, top `handover_churn`, `handover_after_entry`, spill `handover_reentry` |
 | 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
@@ -130,7 +138,7 @@ quoted as written.
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
 | Spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class in the cell pool | proved (k-induction, PDR) | `make formal` |
 | Append within 24 cycles of EOF or join, and room in the append FIFO | proved (k-induction, k = 1), with joins and ingress epochs free | `make formal`, `cell_cell_progress` |
-| One writer per tail with the join across a pool B hand-over | proved (k-induction, k = 2) | `make formal`, `cell_handover_writer` |
+| One writer per tail with the join across a pool B hand-over, and no join of a class while a writer-1 frame of it waits for its append | proved (k-induction, k = 2); with the join's wait removed the proof fails at step 4 | `make formal`, `cell_handover_writer` |
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
