@@ -905,7 +905,7 @@
     deep_setup();
     u_local.send_pfc(8'h20, one_time(5, 65535));
     wait_cycles(300);
-    send_frames(PORT_SPAN, 560, 1000, 1500, 8'h20);
+    send_frames(PORT_SPAN, 720, 1000, 1500, 8'h20);
     start = now;
     mode = '0;
     while (!mode[5] && now - start < 100_000) begin
