@@ -316,8 +316,9 @@ Tests in make test-top
        and spill. Their refill targets then leave less than the floor and one
        maximum frame of pool B beside them. 60 frames of 9,212 bytes of class
        5 arrive among theirs while one of classes 0 to 3 at a time is
-       released for 100 to 300 cycles, which keeps its refill reads in
-       flight. At pool B's writer 0 at least one class 5 SOF must find HBM
+       released for 100 to 300 cycles and paused again for 100 to 300 cycles
+       (``+R5_HOLD=300``). A paused class refills only inside its guarantee,
+       so the short pauses keep refill reads in flight. At pool B's writer 0 at least one class 5 SOF must find HBM
        reads outstanding and ``o_avail_cells`` under 458 (less than the floor
        after its own reservation). ``o_avail_cells`` must never be negative
        and no frame is dropped. The counts of such starts and the least
@@ -332,7 +333,8 @@ Tests in make test-top
      - R5 against the S2 guarantee
    * - ``deep_r5_race``
      - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 929 and ``REFILL_CELLS``
-       905, and releases of up to 600 cycles, so class 5 starts with
+       905, releases of up to 600 cycles and pauses of up to 200
+       (``+R5_HOLD=200``), so class 5 starts with
        ``o_avail_cells`` close to ``RESERVE_CELLS``. At least one class 5 SOF
        must find ``o_avail_cells`` under 330 (within two refill reads of the
        floor) with refill reads outstanding, ``o_avail_cells`` must never be
@@ -375,7 +377,11 @@ Tests in make test-top
      - ``SPILL_CELLS`` 1,200 and ``REFILL_CELLS`` 1,100 on classes 0 to 6.
        Class 7 is paused and spills 150 frames of 1,000 to 4,000 bytes while
        pool B is empty. Classes 0 to 6 are then paused and 300 of their frames
-       fill pool B and spill, so every class spills. Class 7 alone is
+       fill pool B and spill, so every class spills. They are released for
+       5,000 cycles into a local TX whose tready is low in 90% of cycles
+       (``+S2_HOLD=5000``), so their refill holds pool B, because a paused
+       class refills only inside its guarantee. They are then paused again
+       with what they hold. Class 7 alone is
        released and all of its frames must leave local TX within 150,000
        cycles while classes 0 to 6 stay paused, no frame of theirs leaves,
        and pool B falls to 304 free cells or fewer

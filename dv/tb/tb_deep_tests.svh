@@ -469,6 +469,7 @@
     int     jumbos = 60;
     int     release_max = 300;
     int     hold_max = 3000;
+    int     stall = 0;
     longint last_refresh;
     spill = 917;
     if (full) begin
@@ -485,6 +486,7 @@
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
     void'($value$plusargs("R5_RELEASE=%d", release_max));
     void'($value$plusargs("R5_HOLD=%d", hold_max));
+    void'($value$plusargs("R5_STALL=%d", stall));
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(R5_RESERVE));
     model.cfg.spill.reserve_cells = CELL_CNT_W'(R5_RESERVE);
@@ -512,6 +514,19 @@
     end
     gtm_pool_probe_pkg::clear();
     gtm_pool_probe_pkg::collect = 1'b1;
+
+    // With R5_STALL set, classes 0 to 3 are released into a slow local TX
+    // instead. A paused class refills only up to its guarantee, so only
+    // classes that still drain keep their refill reads going.
+    if (stall > 0) begin
+      u_local.u_sink.stall_percent = stall;
+      pause_classes(8'h0F, 0);
+    end
+    while (u_span.pending() > 0 && stall > 0) begin
+      @(posedge clk);
+      r5_sample(starts, starts_refilling, starts_short, starts_close, least_short, clean_below, entries5,
+                spilling5);
+    end
     while (u_span.pending() > 0) begin
       int c = $urandom_range(3);
       u_local.send_pfc(8'(1 << c), one_time(c, 0));
@@ -554,6 +569,7 @@
     if (full && (spilled5 == 0 || entries5 == 0))
       tb_error("class 5 never entered spill mode while classes 0 to 3 were spilling");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
+    u_local.u_sink.stall_percent = 0;
     pause_classes(8'h0F, 0);
     drain(300_000);
     print_hbm("deep r5 reserve");

@@ -22,6 +22,10 @@
     longint      done_at = -1;
     int          least_free = POOL_CELLS;
     int          delivered;
+    int          stall = 90;
+    int          hold = 20_000;
+    void'($value$plusargs("S2_STALL=%d", stall));
+    void'($value$plusargs("S2_HOLD=%d", hold));
     deep_setup();
     // Refill targets far above pool B, so pool B binds the paused classes
     for (int c = 0; c < 7; c++) set_spill_cells(c, 1200, 1100);
@@ -49,6 +53,17 @@
       end
     end
     wait_cycles(5000);
+
+    // A paused class refills only up to its guarantee, so classes 0 to 6
+    // drain into a slow local TX until their refill holds pool B, and are
+    // paused again with what they hold
+    u_local.u_sink.stall_percent = stall;
+    pause_classes(8'h7F, 0);
+    wait_cycles(hold);
+    pause_classes(8'h7F, 65535);
+    last_refresh = now;
+    wait_cycles(5000);
+    u_local.u_sink.stall_percent = 0;
     read_spill_mode(mode);
     $display("deep s2 guarantee: spill mode %02h, pool B free %0d cells before class 7 is released", mode,
              dut.status.pool_b_free);
