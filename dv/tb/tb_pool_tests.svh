@@ -112,7 +112,7 @@
 
   initial begin
     wait (test_started);
-    if (test_name == "deep_s2_guarantee") begin
+    if (test_name inside {"deep_s2_guarantee", "deep_s2_hold"}) begin
       test_deep_s2_guarantee();
       report();
     end

@@ -601,7 +601,7 @@
 
   // One process per test task keeps each generated coroutine small.
   bit   test_started = 1'b0;
-  string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_s2_guarantee", "deep_r5_full", "deep_r5_race", "deep_r5_reserve_seed101", "deep_r5_race_seed201", "deep_line_rate_small", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
+  string known_tests[$] = '{"deep_pause_refill", "deep_exit_inflight", "deep_jumbo_segment", "deep_slverr_intact", "deep_slverr_garbage", "deep_wr_err", "deep_r1_eight", "deep_r1_eight_100km", "deep_r5_reserve", "deep_s2_guarantee", "deep_s2_hold", "deep_r5_full", "deep_r5_race", "deep_r5_reserve_seed101", "deep_r5_race_seed201", "deep_line_rate_small", "deep_spill", "deep_line_rate", "deep_load60", "apb_back_to_back", "smoke", "registers", "line_rate", "span_pause_xoff", "lossy_flood", "bad_frames", "pause_react_25", "pause_react_50", "pause_react_100", "rate_drop", "pcp_map", "first_cycle", "reset_mid", "r2_hold", "r3_alternate", "r4_drain", "r11_refresh_25", "r11_refresh_50", "r11_refresh_100", "r12_react_25", "r12_react_50", "r12_react_100", "r13_small"};
 
   initial begin
     wait (test_started);

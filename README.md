@@ -132,7 +132,7 @@ quoted as written.
 | Ring area locked until the join (review N3) | `HBM_BASE_LO` refused with PSLVERR while the spill bits read 0 and `SPILL_MODE.clk_en` 1, taken once the unit is idle | `make test`, top `reg_hbm_clk_en` |
 | `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to NEWEST written, writes of NEWEST and NEWEST+1 refused with PSLVERR and the register left at 1,024, a write of NEWEST+2 taken | `make test`, top `reg_seg_held` |
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
-| Many entries and exits, re-entry during a hand-over | 32 entries and exits, 25 hand-overs and joins on four classes with order and exactly-once on every frame; 58 hand-overs, 24 within 8 cycles of an entry; re-entry before the join in 4 of 4 rounds | `make test`, top `handover_churn`, `handover_after_entry`, spill `handover_reentry` |
+| Many entries and exits, re-entry during a hand-over, join after the last older append | 25 entries and exits, 21 hand-overs and joins on four classes with order and exactly-once on every frame; 26 hand-overs, 24 within 8 cycles of an entry; 46 joins, each within 32 cycles of a writer-1 EOF of its class and none ahead of that frame's append; re-entry before the join in 4 of 4 rounds; nothing to HBM and the spill clock off in the 200,000 cycles after the last join | `make test`, top `handover_churn`, `handover_after_entry`, `handover_join_before_append`, spill `handover_reentry` |
 | 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
