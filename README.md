@@ -76,14 +76,16 @@ The test command, run by CI from a clean clone:
 make lint elab formal && make -j 8 test && make coverage
 ```
 
-`.ci/run` installs ccache with apt and scapy from PyPI, runs lint and elab,
-then builds every bench (`make -j 8 benches`) while `make formal` runs beside
-it in its own folder. It then runs `make -j 8 test` and `make coverage`, and
-beside them, at a lower priority, the planted faults of every unit whose own
-tests all pass (`make JOBS=2 MUTANT_JOBS=4 mutants MUTANT_UNITS="cell regs adm
-sched pfc spill"`). Bench C++ goes through ccache with the cache in the build
-folder, so a fault's copy can reuse the compiled files its fault leaves
-unchanged. It prints the wall time of each step.
+`.ci/run` installs ccache and time with apt and scapy from PyPI, runs lint and
+elab, then builds every bench (`make benches`) while `make formal` runs beside
+it in its own folder. It then runs `make test` and `make coverage`, and beside
+them, at a lower priority, the planted faults of every unit whose own tests all
+pass (`make mutants MUTANT_UNITS="cell regs adm sched pfc spill"`, three copies
+at a time for every four cores). Bench C++ goes through ccache with the cache in the
+build folder, so a fault's copy recompiles only the files its fault changes.
+The benches compile the code that runs once (construction, reset) without
+optimization. The run prints the wall and CPU time of each step and of the
+whole run.
 
 | Target | What it does |
 |---|---|
