@@ -104,27 +104,21 @@ input delay.
 Hold repair
 -----------
 
-``syn/cts_repair.tcl`` replaces the stock timing repair after clock tree
-synthesis (``SKIP_CTS_REPAIR_TIMING=1``). It repairs setup first and then hold,
-which comes down to delay cells on the input paths. We note the following:
+Hold is repaired by the stock timing repair after clock tree synthesis and
+after global routing, to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
+flow has no repair after detailed routing and the extracted wires differ from
+the placement estimate.
 
-- With the stock hold buffer (``BUFx2``, about 24 ps at WC) every input bit
-  needs about ten cells. On ``gtm_pfc`` the stock repair stopped at its limit
-  of 20% of the instances with -198 ps left, and at a 60% limit it stopped
-  after 19,912 buffers with -93 ps left.
-- The script therefore allows the platform's hold buffers (``HB1xp67`` to
-  ``HB4xp67``, 67 ps for ``HB4xp67`` at WC) for this repair only. The platform
-  lists every ``xp`` cell as don't-use to ease congestion, and the list is
-  restored after the repair. The buffer limit is lifted to 100%.
-- Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
-  flow has no repair after detailed routing and the extracted wires differ from
-  the placement estimate. The repair after global routing uses the same margin
-  with the stock buffers.
-
-On ``gtm_pfc`` (``make pnr PNR_TOP=gtm_pfc``) the repair put in 10,914
-``HB4xp67`` cells on 3,914 failing endpoints (24% more cell area) and ended at
-+20.0 ps of hold slack on the placement estimate. After global routing no setup
-or hold path failed.
+While the port delays were counted from the clock port, every input path lost
+the tree insertion delay to hold. On ``gtm_pfc`` that left 3,914 failing
+endpoints after clock tree synthesis, more than the stock repair could mend
+with its own buffers, and a repair step with the platform's hold buffers put
+in 10,914 cells (24% more cell area). With the port delays counted from a flop
+of the unit, the repair after clock tree synthesis finds no hold path under
+the 20 ps margin on ``gtm_adm`` (``DEEP 0``) nor on ``gtm_pfc``, and no setup
+path failing, so the extra repair step was removed. The ``gtm_adm`` layout in
+the results was made with that step still in place, and the step changed
+nothing because it found no path to repair.
 
 Design rule checks
 ------------------

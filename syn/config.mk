@@ -45,6 +45,4 @@ export GDS_ALLOW_EMPTY  = fake.*
 # CLOCK TREE
 # Hold is repaired to 20 ps because the routed clock tree is slower than the
 # placement estimate, and there is no repair after detailed routing.
-export HOLD_SLACK_MARGIN      = 20
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(GTM_ROOT)/syn/cts_repair.tcl
+export HOLD_SLACK_MARGIN = 20
