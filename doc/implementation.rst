@@ -128,9 +128,18 @@ violation left by the router. ``syn/pnr_report.tcl`` also runs the router's
 checker once more on the whole final layout, which finds markers that the
 router did not report. They are listed per type and layer in the results but do
 not fail the check. On ``gtm_adm`` every marker names a single net, and most of
-them are end-of-line keep-out and spacing markers on M2 and M3. A trial layout
-of the quanta generator alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells)
-showed the same kind of marker at the pins of two nets.
+them are end-of-line keep-out and spacing markers on M2 and M3. Of its 170
+markers, 124 lie within 0.1 um of a cell pin of their own net, and the same 170
+are found on the routed database before filler cells are placed.
+
+One attempt was made to remove them by flow settings, on the quanta generator
+alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells). With the stock settings
+the final check finds 8 markers (3 end-of-line keep-out on M2, 4 on M3 and one
+metal spacing on M3). Restricting vias inside pins to M1
+(``VIA_IN_PIN_MIN_LAYER=M1``, ``VIA_IN_PIN_MAX_LAYER=M1``) and using only the
+technology's own vias (``DISABLE_VIA_GEN=1``) left 4 markers, all on M2 (3
+end-of-line keep-out, one metal spacing). The settings do not remove the
+markers, so the configuration keeps the stock ones.
 
 Layout results
 --------------
