@@ -129,8 +129,8 @@ checker once more on the whole final layout, which finds markers that the
 router did not report. They are listed per type and layer in the results but do
 not fail the check. On ``gtm_adm`` every marker names a single net, and most of
 them are end-of-line keep-out and spacing markers on M2 and M3. Of its 170
-markers, 124 lie within 0.1 um of a cell pin of their own net, and the same 170
-are found on the routed database before filler cells are placed.
+markers, 124 lie within 0.1 um of a cell pin of their own net, and the check
+finds 170 markers on the routed database before filler cells are placed too.
 
 One attempt was made to remove them by flow settings, on the quanta generator
 alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells). With the stock settings
@@ -168,6 +168,12 @@ Marker types             123 end-of-line keep-out, 28 metal spacing, 9
                          end-of-line spacing, 8 corner spacing, 2 minimum
                          width, each on a single net
 =======================  ==================================================
+
+The other units have not been laid out yet. ``gtm_pfc`` has been taken
+through clock tree synthesis (4,536 um2 of cells after placement, no setup or
+hold path under the repair margins). The tracker (``u_trk``, 59,523 cells) and
+the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
+cells the machine can lay out and have no size parameter.
 
 Gate-level simulation
 ---------------------
