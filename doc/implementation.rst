@@ -173,7 +173,10 @@ The other units have not been laid out yet. ``gtm_pfc`` has been taken
 through clock tree synthesis (4,536 um2 of cells after placement, no setup or
 hold path under the repair margins). The tracker (``u_trk``, 59,523 cells) and
 the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
-cells the machine can lay out and have no size parameter.
+cells the machine can lay out and have no size parameter. The segment manager
+(``make pnr PNR_TOP=gtm_spill_seg``) stops at macro placement, because its
+eight macros with their halos take 3,010 um2 of a 4,109 um2 core sized for 40%
+utilization and the placer finds no tiling for them.
 
 Gate-level simulation
 ---------------------
