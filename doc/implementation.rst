@@ -176,7 +176,10 @@ the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
 cells the machine can lay out and have no size parameter. The segment manager
 (``make pnr PNR_TOP=gtm_spill_seg``) stops at macro placement, because its
 eight macros with their halos take 3,010 um2 of a 4,109 um2 core sized for 40%
-utilization and the placer finds no tiling for them.
+utilization and the placer finds no tiling for them. At 15% utilization
+(``CORE_UTILIZATION=15`` on the command line) the macros are placed, but the
+power grid fails, because the macro grids of two of the ``u_successor`` macros
+get no strap or via.
 
 Gate-level simulation
 ---------------------
