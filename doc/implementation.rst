@@ -104,27 +104,21 @@ input delay.
 Hold repair
 -----------
 
-``syn/cts_repair.tcl`` replaces the stock timing repair after clock tree
-synthesis (``SKIP_CTS_REPAIR_TIMING=1``). It repairs setup first and then hold,
-which comes down to delay cells on the input paths. We note the following:
+Hold is repaired by the stock timing repair after clock tree synthesis and
+after global routing, to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
+flow has no repair after detailed routing and the extracted wires differ from
+the placement estimate.
 
-- With the stock hold buffer (``BUFx2``, about 24 ps at WC) every input bit
-  needs about ten cells. On ``gtm_pfc`` the stock repair stopped at its limit
-  of 20% of the instances with -198 ps left, and at a 60% limit it stopped
-  after 19,912 buffers with -93 ps left.
-- The script therefore allows the platform's hold buffers (``HB1xp67`` to
-  ``HB4xp67``, 67 ps for ``HB4xp67`` at WC) for this repair only. The platform
-  lists every ``xp`` cell as don't-use to ease congestion, and the list is
-  restored after the repair. The buffer limit is lifted to 100%.
-- Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
-  flow has no repair after detailed routing and the extracted wires differ from
-  the placement estimate. The repair after global routing uses the same margin
-  with the stock buffers.
-
-On ``gtm_pfc`` (``make pnr PNR_TOP=gtm_pfc``) the repair put in 10,914
-``HB4xp67`` cells on 3,914 failing endpoints (24% more cell area) and ended at
-+20.0 ps of hold slack on the placement estimate. After global routing no setup
-or hold path failed.
+While the port delays were counted from the clock port, every input path lost
+the tree insertion delay to hold. On ``gtm_pfc`` that left 3,914 failing
+endpoints after clock tree synthesis, more than the stock repair could mend
+with its own buffers, and a repair step with the platform's hold buffers put
+in 10,914 cells (24% more cell area). With the port delays counted from a flop
+of the unit, the repair after clock tree synthesis finds no hold path under
+the 20 ps margin on ``gtm_adm`` (``DEEP 0``) nor on ``gtm_pfc``, and no setup
+path failing, so the extra repair step was removed. The ``gtm_adm`` layout in
+the results was made with that step still in place, and the step changed
+nothing because it found no path to repair.
 
 Design rule checks
 ------------------
@@ -134,9 +128,18 @@ violation left by the router. ``syn/pnr_report.tcl`` also runs the router's
 checker once more on the whole final layout, which finds markers that the
 router did not report. They are listed per type and layer in the results but do
 not fail the check. On ``gtm_adm`` every marker names a single net, and most of
-them are end-of-line keep-out and spacing markers on M2 and M3. A trial layout
-of the quanta generator alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells)
-showed the same kind of marker at the pins of two nets.
+them are end-of-line keep-out and spacing markers on M2 and M3. Of its 170
+markers, 124 lie within 0.1 um of a cell pin of their own net, and the check
+finds 170 markers on the routed database before filler cells are placed too.
+
+One attempt was made to remove them by flow settings, on the quanta generator
+alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells). With the stock settings
+the final check finds 8 markers (3 end-of-line keep-out on M2, 4 on M3 and one
+metal spacing on M3). Restricting vias inside pins to M1
+(``VIA_IN_PIN_MIN_LAYER=M1``, ``VIA_IN_PIN_MAX_LAYER=M1``) and using only the
+technology's own vias (``DISABLE_VIA_GEN=1``) left 4 markers, all on M2 (3
+end-of-line keep-out, one metal spacing). The settings do not remove the
+markers, so the configuration keeps the stock ones.
 
 Layout results
 --------------
@@ -165,6 +168,18 @@ Marker types             123 end-of-line keep-out, 28 metal spacing, 9
                          end-of-line spacing, 8 corner spacing, 2 minimum
                          width, each on a single net
 =======================  ==================================================
+
+The other units have not been laid out yet. ``gtm_pfc`` has been taken
+through clock tree synthesis (4,536 um2 of cells after placement, no setup or
+hold path under the repair margins). The tracker (``u_trk``, 59,523 cells) and
+the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
+cells the machine can lay out and have no size parameter. The segment manager
+(``make pnr PNR_TOP=gtm_spill_seg``) stops at macro placement, because its
+eight macros with their halos take 3,010 um2 of a 4,109 um2 core sized for 40%
+utilization and the placer finds no tiling for them. At 15% utilization
+(``CORE_UTILIZATION=15`` on the command line) the macros are placed, but the
+power grid fails, because the macro grids of two of the ``u_successor`` macros
+get no strap or via.
 
 Gate-level simulation
 ---------------------
