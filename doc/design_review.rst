@@ -541,6 +541,20 @@ bench's ``tests.txt``.
      - The ``RESERVE_CELLS`` floor counts these 3 cells and rises from 314 to
        317, so the asserted ``o_avail_cells`` itself stays at zero or above
      - Assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``
+   * - L4
+     - Found in simulation (top ``deep_s2_hold``). Pool B is nearly full and
+       every class holds its guarantee. Two cells of class 0 are dequeued and
+       show as free before ``o_pb_resv`` takes them back, so the spill unit
+       sees ``avail`` at exactly 12 and issues a read of 8 cells. Writer 1 then
+       writes four cells of class 6, which pool B counts as used three cycles
+       before ``o_pb_resv`` releases them, and ``o_avail_cells`` reaches −1.
+       No cell is short, because the reservations still count cells already
+       written
+     - low
+     - The room tests of refill and drain-through keep 5 cells of slack
+       instead of 4 (``AVAIL_SLACK``), the two lags that row L3 added to the
+       ``RESERVE_CELLS`` floor
+     - Top ``deep_s2_hold`` (assertion ``a_pool_b_avail_floor``)
    * - SP1
      - ``RESERVE_CELLS`` 317 and both views at 328. Admission sends five
        one-beat hand-over frames and a jumbo frame (155 cells) while class 6's

@@ -234,7 +234,7 @@ all of these hold:
   reservation (the register block accepts only targets of 448 or more, so at
   the block's ports the limit is ``REFILL_CELLS[c]``);
 - the pool B rule: either the class is inside its guarantee
-  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 12`` and local TX
+  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 13`` and local TX
   does not pause the class (``i_tx_paused[c]`` clear).
 
 ``cells`` counts the class list alone. The side run of a class that is handing
@@ -421,8 +421,11 @@ Staged frames of the class
     the same cycle), never the near bit ``o_caught_up``;
   - its epoch equals ``i_pb_epoch`` of its class;
   - ``cells + resv + ceil(len/64) ≤ max(REFILL_CELLS[c], 152)`` and
-    ``avail ≥ ceil(len/64) + 12``, with ``cells`` and ``avail`` as in the
-    refill rule (8 of the 12 cells are for a read issued in the same cycle);
+    ``avail ≥ ceil(len/64) + 13``, with ``cells`` and ``avail`` as in the
+    refill rule (8 of the 13 cells are for a read issued in the same cycle,
+    and 5 cover the two lags of row L3: 2 dequeued cells shown free before
+    ``o_pb_resv`` takes them back and 3 writer-1 cells counted used before it
+    releases them);
   - local TX does not pause its class (``i_tx_paused[c]`` clear).
 
   It reserves all its ``ceil(len/64)`` cells in the cycle it is dispatched,

@@ -17,7 +17,7 @@ package gtm_spill_pkg;
   // POOL B RULES
   localparam int BLOCK_CELLS = 8;  // most cells one block can complete
   localparam int GUARANTEE_CELLS = MAX_FRAME_CELLS + BLOCK_CELLS;
-  localparam int AVAIL_SLACK = 4;  // covers AVAIL_LAT
+  localparam int AVAIL_SLACK = 5;  // dequeued cells shown free early, writer-1 cells counted early
   localparam int CLAIM_MARGIN = 10;  // one-beat frames and join cells admission sends unseen
   localparam int FAIL_ENTRIES = 4;
 
