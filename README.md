@@ -93,7 +93,7 @@ whole run.
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make benches` | builds every bench without running a test |
 | `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, `gtm_regs` and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
-| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class and append progress with joins in the cell pool, one writer per tail across a pool B hand-over) and bounded checks (cell conservation with and without hand-overs, read order and list position across a hand-over); any result other than a pass, including a time-out of 1,800 s, fails |
+| `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class and append progress with joins in the cell pool, one writer per tail and the join after the last writer-1 append across a pool B hand-over) and bounded checks (cell conservation with and without hand-overs, read order and list position across a hand-over); any result other than a pass, including a time-out of 1,800 s, fails |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% or when a test that is not a known failure left no data |
 | `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target. Outcomes go to `build/mutants/results.tsv`, and `scripts/mutants.py record` copies them into the table with their commit |
 | `make test-top-long` | long top-level runs (100 km span, full-length refresh, 200,000-cycle hand-over windows), not in CI |
@@ -142,21 +142,19 @@ quoted as written.
 | Append within 24 cycles of EOF or join, and room in the append FIFO | proved (k-induction, k = 1), with joins and ingress epochs free | `make formal`, `cell_cell_progress` |
 | One writer per tail with the join across a pool B hand-over, and no join of a class while a writer-1 frame of it waits for its append | proved (k-induction, k = 2); with the join's wait removed the proof fails at step 4 | `make formal`, `cell_handover_writer` |
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
-| Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
+| Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.3% lines (2,803 of 2,824), 98.0% branches (1,140 of 1,163), 32 of 32 cover points hit, over 217 test runs | `make test` then `make coverage` |
-| Planted faults | 29 of 29 rows caught (15 by RTL assertions, 12 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived | `make mutants` (in CI) |
-| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of this revision before the packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
-| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +266.3 ps (layout not passed) | `make synth` (table below) |
+| Line and branch coverage of `rtl/`, 90% each | 99.2% lines (2,831 of 2,854), 98.0% branches (1,146 of 1,169), 32 of 32 cover points hit, over 225 test runs | `make test` then `make coverage` |
+| Planted faults | 29 of 29 rows caught (16 by RTL assertions, 11 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, on this revision before the last refill-slack change and the R5 stimulus change | `make mutants` (in CI) |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of the previous revision before its packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
+| 400 MHz at the slow corner | met by the whole block in synthesis on the previous revision's RTL, worst setup slack +266.3 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
-this revision's RTL before the packer fix (one register enable in
+the previous revision's RTL before its packer fix (one register enable in
 `gtm_spill_pack`), timed at the slow corner at 400 MHz on data pins with input
-and output delays on every port. The whole block meets 400 MHz with +266.3 ps
-of worst setup slack, in `gtm_spill` (refill read state to the segment free
-list's read row, 48 levels). The previous revision gave 766,318 cells and
-+357.6 ps, before the pool and spill files were split into submodules, which
-hierarchical synthesis keeps as modules of their own.
+and output delays on every port, is not yet repeated on this revision. The
+whole block met 400 MHz with +266.3 ps of worst setup slack, in `gtm_spill`
+(refill read state to the segment free list's read row, 48 levels).
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
@@ -171,113 +169,144 @@ hierarchical synthesis keeps as modules of their own.
 | `u_spill` | 271,643 | 42,817 | 28 | 62,879.0 | +266.3 | 48 |
 | whole `gtm_top` | 773,954 | 119,319 | 163 | 338,361.9 | +266.3 | 48 |
 
-Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
-400 MHz). `gtm_adm` was laid out from the RTL before the admission reserve
-change, which leaves the `DEEP 0` variant unchanged. No unit passes
-`syn/pnr_check.py` yet (see the known issues).
+The spill unit by submodule (`make synth SYN_TOP=gtm_spill
+SYNTH_HIERARCHICAL=1`, previous revision's RTL). Synthesis flattens the return
+and writer-1 logic into the top level. The tracker, unpacker, write engine,
+packer and staging buffer hold 41,052 of the 42,817 flops.
 
-| Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC (final check / router) | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|
-| `gtm_adm`, `DEEP 0` | 19,721 | 0 | 2,758.8 | 45.5% | +504.7 / +1,343.0 | +59.8 / +28.6 | 185 / 0 | 0 |
+| Instance | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
+|---|---|---|---|---|---|---|
+| `u_unpack` | 70,358 | 9,274 | 0 | 9,013.0 | +676.0 | 32 |
+| `u_trk` | 59,523 | 11,860 | 8 | 20,771.4 | +501.0 | 44 |
+| `u_pack` | 47,846 | 6,709 | 8 | 8,078.4 | +440.2 | 37 |
+| `u_wr` | 35,797 | 6,855 | 0 | 5,043.0 | +550.5 | 41 |
+| `u_stage` | 32,924 | 6,354 | 4 | 15,687.7 | +47.5 | 45 |
+| `u_rd` | 14,031 | 1,231 | 0 | 1,815.5 | +144.3 | 45 |
+| `u_hand` | 4,164 | 40 | 0 | 463.0 | +1,545.3 | 10 |
+| `u_seg` | 1,888 | 279 | 8 | 1,626.8 | +125.1 | 42 |
+| top level | 2,296 | 215 | 0 | 260.3 | +370.1 | 38 |
+| whole `gtm_spill` | 268,827 | 42,817 | 28 | 62,759.1 | +47.5 | 45 |
+
+Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
+400 MHz, port delays counted from the clock pin of a unit flop), on the
+previous revision's RTL, which leaves `gtm_adm` with `DEEP 0` unchanged. The
+pass criterion is every net routed, no router violation and no negative slack.
+The final-layout check's markers are reported and do not fail it.
+
+| Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router violations | Final-check markers | Unrouted nets | `pnr_check.py` |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `gtm_adm`, `DEEP 0` | 18,072 | 0 | 2,584.7 | 42.4% | +644.8 / +1,383.2 | +32.2 / +27.0 | 0 | 170 | 0 | pass |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by probing or reasoning.
 
-- Zero bytes to HBM after a class leaves spill mode is missed. The hand-over
-  starts while the ring is near (under 64 blocks behind), so frames staged
-  before the switch are packed and written after the spill bit falls: 512 to
-  3,584 bytes in the 200,000 cycles after the exit, and the five
-  `handover_exit_*` tests fail. The review of the near rule (rows M1, N1 to N8)
-  found order safe, and keeping those frames on chip needs per-class staging
-  (row N6).
-- In the 50,000 cycles after an exit the spill clock is enabled in 1.4 to 3.1%
-  of cycles (target under 1%), a fixed tail of about 700 to 1,600 cycles while
-  the older frames drain, so `handover_60` to `handover_mix` fail. Over
-  200,000 cycles the figure is 0.37 to 0.80% (`handover_exit_*`).
-- `handover_join_before_append` never reaches its case: in 22 threshold rounds
-  class 2 makes 64 entries, hand-overs and joins, but no join comes while a
-  writer-1 frame of the class has its EOF and not yet its append. The join
-  request waits for the spill unit's last append, so the case may be
-  unreachable by design. `handover_churn` (32 entries and exits, 25
-  hand-overs and joins on four classes) and `handover_after_entry` (58
-  hand-overs, 24 of them within 8 cycles of an entry) reach their cases.
-- `deep_r5_race_seed201` fails because the seed never reaches the race case
-  (the nearest class 5 start with refill reads outstanding is at 333 cells
-  against a floor of 314). Before the packer fix it also lost and reordered
-  frames: when a record ended on the last lane of a segment and the class's
-  next record came later, the next segment was linked from a stale segment
-  index, so refill of two classes followed the wrong segment. That fault dates
-  from the first spill unit and was found only by these extra seeds, so the
-  deep path's segment handling has had less random stimulus than its other
-  parts.
-- Pool B reservations: `RESERVE_CELLS` refuses values below 314, because
-  admission and the spill unit both claim pool B cells against an
-  `o_avail_cells` up to 8 cycles old. Admission now keeps the reserve while any
-  class spills or waits for its join, also with `SPILL_CTRL.enable` clear (row
-  M3, adm `s2l_reserve_off`). Found by reasoning and not yet fixed: a ring's
-  first data can claim a 152-cell refill guarantee from the free cells that
-  admission and a drain-through frame claim in the same window, which could
-  take `o_avail_cells` below zero (up to 133 cells at the floor, row M4). On
-  12 more seeds each, before the packer fix, the least `o_avail_cells` was 1
-  on every `deep_r5_full` seed and 1 to 100 in `deep_r5_race`, never below
-  zero, and `deep_r5_race` reached its case on 7 of 12 seeds.
-- A class's refill guarantee is capped by the free cells beyond one maximum
-  frame when its ring first takes data (row M2), so a class that starts to
-  spill with fewer than about 300 free cells gets a reduced guarantee.
-- With `SEG_COUNT` 1 a ring that fills its only segment can never release it
-  (found by reasoning, not tested).
-- Layout: no unit passes `make pnr`. `gtm_adm` (`DEEP 0`) routes with every net
-  routed, no violation left by the router and positive setup and hold slack at
-  both corners, but the final-layout DRC check finds 185 markers (127
-  end-of-line keep-out, 32 metal spacing, 16 end-of-line spacing, 9 corner
-  spacing, 1 minimum width), so `syn/pnr_check.py` fails. On `gtm_pfc` hold
-  repair after clock tree synthesis places 10,914 platform hold buffers (+24%
-  cell area) and no path fails after global routing, but detailed routing was
-  stopped for lack of memory on the shared machine. `gtm_sched`, `gtm_regs`,
-  `gtm_adm` (`DEEP 1`), `gtm_cell` and `gtm_spill` were not laid out. Port
-  delays count from the clock port, so every input loses the clock-tree
-  insertion delay (about 300 ps at WC) to hold.
-- Area: the whole block is 773,954 cells beside 163 macros. The free-cell
-  allocators (about 15,000 cells each, four of them) stay in flops, because
-  each bank takes one allocation and two releases a cycle, and the scheduler
-  transmit FIFOs (about 46,000 cells each) stay in flops because they are read
-  in the cycle they are addressed. The block has 284 clock gates, 283 of them
-  in the counter store.
-- Formal: cell conservation is only bounded (depth 7, counts depth 8, with
-  hand-overs depth 8). k-induction stops where the reader issues a cell of a
-  class whose count is zero. The per-cell list invariant and the allocator
-  timing invariant are not written, and no RTL parameter shortens the
-  reachable diameter of at least 256 cycles. Hand-over order is bounded at
-  depth 10, and exactly-once does not show that the last frame written is
-  ever read, because the reader is a free input. The RTL's own `FORMAL`
-  assertions are proved in `gtm_cell_alloc`, bounded in `gtm_cell`, its banks
-  and scrap record, and removed in tasks with cut points. `cell_handover_order`
-  takes about 13 minutes beside the bench builds.
+- The hand-over keeps a weaker property than "nothing to HBM after the exit":
+  frames admitted before the hand-over that are still in staging go through
+  the ring after the spill bit falls (4, 3 and 1 frames in `handover_60`,
+  `_65` and `_300`), and no frame admitted after it does. Counted from the
+  join, nothing goes to HBM.
+- One hand-over is open at a time, so a second class that has caught up stays
+  in spill mode until the first joins (review row HR1). The raised entry level
+  of 512 cells is a design margin, not a bound (row HR2).
+- `deep_m4_window` fails because it never reaches its window: at the smallest
+  refill target every spilled frame of its load drains through, so no ring
+  takes data and no guarantee claim is made. Its drain-through detector also
+  counts no claim for frames that drained through, which is not explained.
+  Pool B's free cells less reservations stay at zero or above in every top
+  test (`a_pool_b_avail_floor`), and the M4 rule has spill-bench tests
+  (`guarantee_reserve_*`).
+- `deep_r5_race` and `deep_r5_race_seed201` reach their race case (a class 5
+  start within 16 cells of the floor with refill reads outstanding) by a single
+  start each, so a change of timing can lose the case. Since paused classes
+  refill only inside their guarantee, the R5 and S2 tests release the classes
+  that hold pool B into a slow local TX for a few hundred cycles to keep their
+  refill going.
+- With local TX holding `tready` low in 90% of cycles, a frame of a class
+  paused by the local switch started 46 to 81 cycles after the PFC frame's
+  `tlast` on three of seven extra seeds of `deep_s2_guarantee` (seeds 3, 11
+  and 31 with a 10,000-cycle hold). The 32-cycle budget assumes a transmit MAC
+  that takes data at line rate, and the case was not diagnosed further.
+- A class that spills because pool B runs low, rather than on its own count,
+  gets a guarantee only from free cells beyond `RESERVE_CELLS` plus 10, which
+  can be zero. While local TX pauses a class it reads only inside its
+  guarantee and drains nothing through (row SP2). This rule has no directed
+  test.
+- `SEG_COUNT` may be set as low as 9, which never hangs but drops spilled
+  frames (counted in `SEG_DROP_FRAMES`) whenever the rings hold more than the
+  area. Lossless operation needs the sizing rule of the register map (994
+  segments at the reset pool limit), which the block does not check against
+  `S2L_POOL_LIMIT`.
+- Formal: cell conservation is still only bounded (depth 7, counts depth 8,
+  with hand-overs depth 8), below the requirement of a proof at four cells per
+  class. Three k-induction runs (k = 2) of the per-cell list invariants pass
+  their base case and fail the step, last on the reader's table fetch in
+  flight and on the allocator timing invariant, which is not written. Those
+  harnesses (`dv/formal/cell/induction/`) run by hand, not in `make formal`.
+  The same work found that at `FRAME_CELLS` 4 a write can find no ready cell,
+  because a released cell counts as available about three cycles before it
+  reaches a ready queue. At the shipped size admission needs 144 cells against
+  at most about 6 on their way, so by reasoning the block is safe, but
+  `gtm_cell` accepts a `FRAME_CELLS` as low as 2. `cell_handover_order` takes
+  up to 1,460 s of its 1,800 s time-out on a loaded machine.
+- Layout: only `gtm_adm` (`DEEP 0`) passes `make pnr`, on the RTL of the
+  previous revision (every net routed, no router violation, setup and hold
+  met at WC and BC), with 170 markers from the final-layout check (123
+  end-of-line keep-out, mostly on M2 and M3 at cell pins), which do not fail
+  the check. One attempt with pin-access settings on a 189-cell trial halved
+  the markers but did not remove them. `gtm_pfc` reached clock tree synthesis
+  with no violation. `gtm_adm` (`DEEP 1`), `gtm_regs`, `gtm_sched`,
+  `gtm_cell` and the spill submodules were not laid out. `u_trk` (59,523
+  cells) and `u_unpack` (70,358 cells) exceed the 50,000-cell limit and have
+  no size parameter, and `u_seg` failed twice before placement (no macro
+  tiling at 40% utilization, no power straps on two macros at 15%). With port
+  delays counted from a flop's clock pin, hold repair after clock tree
+  synthesis finds nothing to repair on `gtm_adm` and `gtm_pfc`, so the
+  platform hold buffers are no longer used.
+- Area: the whole block is 773,954 cells beside 163 macros (synthesis before
+  this revision's deep-path and hand-over changes). The free-cell allocators
+  (about 15,000 cells each, four of them) stay in flops, because each bank
+  takes one allocation and two releases a cycle, and the scheduler transmit
+  FIFOs (about 46,000 cells each) stay in flops because they are read in the
+  cycle they are addressed. The block has 284 clock gates, 283 of them in the
+  counter store.
+- `make synth` and `make gate` were not rerun on this revision's RTL (the
+  deep-path limits, the raised entry level and the join after the appends).
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
-  the 29 caught rows, 15 are caught by assertions inside the RTL rather than by
-  a test's own check. The first fault copies of the top bench miss the
-  compiler cache on almost every file, so each of them takes a full build.
-- CI is above the half-hour aim: .ci/run on a clean clone with an empty HOME
-  took 50 min 18 s on this machine, with a synthesis run beside it for part
-  of the time (lint 10 s, elab 26 s, bench builds 1,031 s with formal's 657 s
-  beside them, test 142 s, coverage 2 s, planted faults 1,944 s). The spill
-  bench's test dispatch is one C++ function of about 87,000 lines, which
-  makes its build the longest after the top bench.
-- Of the long runs, `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`,
-  `line_rate`, `line_rate_100km` and `deep_r1_eight_100km` ran on the RTL
-  before this revision's admission, packer and file-split changes, and
-  `r11_refresh_25`, `r11_refresh_50` and the 200,000-cycle hand-over runs on
-  earlier RTL still. `line_rate_100km` passes but never reaches XOFF, so it
-  does not exercise headroom.
+  the 29 caught rows, 16 are caught by assertions inside the RTL rather than by
+  a test's own check. The result columns of `dv/mutants.tsv` still hold the
+  previous revision's run, because the table's line numbers in `gtm_adm` have
+  moved (the runner finds each row's line by its text, so the run is not
+  affected).
+- CI is above the half-hour aim: `.ci/run` on a clean clone with an empty HOME
+  took 38.1 min of wall time and 153.1 min of CPU time on this machine (8
+  cores, with other builds beside it for part of the run): lint 12 s, elab
+  31 s, bench builds 959 s with formal's 922 s beside them, test 296 s,
+  coverage 3 s, planted faults 1,273 s. That run was of this revision before
+  the last refill-slack change and the R5 stimulus change; `make test` and
+  `make coverage` were run again on this revision afterwards (224 passed, one
+  known failure). The top bench build alone takes about 50 min of CPU,
+  and a planted fault that changes a file the compiler cache holds in few
+  pieces (M25, 7 of 96 files from the cache) rebuilds most of the top bench.
+- Long runs (`make test-top-long`) were not run on this revision.
+  `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`, `line_rate` and
+  `deep_r1_eight_100km` ran on RTL before the previous revision's admission,
+  packer and file-split changes, and `r11_refresh_25`, `r11_refresh_50` on
+  earlier RTL still. `line_rate_100km` now waits one fiber delay so that its
+  pauses drive the deep buffer past XOFF; its earlier stimulus never reached
+  XOFF (peak 603,616 bytes against a shared pool of 1,000,000), and the new one
+  has not been run.
 - The counter tests at the top and in the `gtm_regs` bench preset counters
   through the counter register file's simulation model, and the `gtm_regs`
   bench places some cases by reading the store's sweep position and fold
   stages. The top-level checkers read a few internal nets of `gtm_top`
   (status, events, spill clock enable, pool B ports) for per-cycle checks. The
-  `gtm_regs` bench never drives `PENABLE` high with `PSEL` low and never sets
-  the segment count that bounds `SEG_COUNT` writes (top `reg_seg_held` does).
+  `gtm_regs` bench never drives `PENABLE` high with `PSEL` low. Its nine
+  random-mode tests still share one process, because their stimulus depends
+  on the order of two processes in one time step.
+- The cell-place checks (`a_cell_places`) run over every cell each cycle in
+  simulation and double the run time of the `gtm_cell` bench.
 - Verilator reports a bit-level combinational loop (UNOPTFLAT) through the
   record-start search of `gtm_spill_unpack_check`, which only slows
   simulation; `make elab` finds no loop.
@@ -289,6 +318,3 @@ weakness found by probing or reasoning.
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
   block has its length rounded up to 8 bytes (the deep path section states it).
-- With one class refilling alone and the minimum refill target of 152 cells,
-  refill runs at about 77 Gb/s, so a class catches up slowly after a pause and
-  may not reach the hand-over under sustained load (row N8).
