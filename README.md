@@ -127,7 +127,7 @@ quoted as written.
 | Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*` (`r11_refresh_100` on the RTL before this revision's admission, packer and file-split changes, the others on earlier RTL) |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
-| Pool B reservations (R5, S2, M4) at `RESERVE_CELLS` 317 | 49 class-5 starts with refill reads outstanding, least `o_avail_cells` 220; 46, one of them within 16 cells of the floor (323), least 145; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 1; 150 of 150 frames of the released class in 10,000 cycles with 31 cells free; never below zero in these runs (but see `deep_s2_hold` in the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_race`, `deep_r5_full`, `deep_s2_guarantee` |
+| Pool B reservations (R5, S2, M4) at `RESERVE_CELLS` 317 | 49 class-5 starts with refill reads outstanding, least `o_avail_cells` 220; 46, one of them within 16 cells of the floor (323), least 145; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 2; 150 of 150 frames of the released class in 10,000 cycles with 31 cells free; never below zero in these runs (but see `deep_s2_hold` in the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_race`, `deep_r5_full`, `deep_s2_guarantee` |
 | Reserve kept with spilling disabled (review M3) | at 300 free cells with class 2 spilling and `SPILL_CTRL.enable` clear, a class 3 jumbo frame is dropped as an overrun and no hand-over is taken below the reserve | `make test`, adm `s2l_reserve_off` |
 | Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101`, which lost 90 frames before the packer fix, passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
 | Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
