@@ -145,7 +145,7 @@ quoted as written.
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.2% lines (2,831 of 2,854), 98.0% branches (1,146 of 1,169), 32 of 32 cover points hit, over 225 test runs | `make test` then `make coverage` |
-| Planted faults | 29 of 29 rows caught (16 by RTL assertions, 11 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, on this revision before the last refill-slack change and the R5 stimulus change | `make mutants` (in CI) |
+| Planted faults | 29 of 29 rows caught (16 by RTL assertions, 11 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of the previous revision before its packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
 | 400 MHz at the slow corner | met by the whole block in synthesis on the previous revision's RTL, worst setup slack +266.3 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
 
@@ -279,16 +279,13 @@ weakness found by probing or reasoning.
   previous revision's run, because the table's line numbers in `gtm_adm` have
   moved (the runner finds each row's line by its text, so the run is not
   affected).
-- CI is above the half-hour aim: `.ci/run` on a clean clone with an empty HOME
-  took 38.1 min of wall time and 153.1 min of CPU time on this machine (8
-  cores, with other builds beside it for part of the run): lint 12 s, elab
-  31 s, bench builds 959 s with formal's 922 s beside them, test 296 s,
-  coverage 3 s, planted faults 1,273 s. That run was of this revision before
-  the last refill-slack change and the R5 stimulus change; `make test` and
-  `make coverage` were run again on this revision afterwards (224 passed, one
-  known failure). The top bench build alone takes about 50 min of CPU,
-  and a planted fault that changes a file the compiler cache holds in few
-  pieces (M25, 7 of 96 files from the cache) rebuilds most of the top bench.
+- CI: `.ci/run` on a clean clone of this revision with an empty HOME passed
+  in 25.8 min of wall time and 133.7 min of CPU time on this machine (8 cores):
+  lint 13 s, elab 34 s, bench builds 524 s with formal's 710 s beside them,
+  test 248 s, coverage 3 s, planted faults 966 s (29 caught, M07 waived). The
+  top bench build alone takes about 45 min of CPU, and a planted fault that
+  changes a file the compiler cache holds in few pieces (M25) rebuilds most of
+  the top bench. A 2-core machine has not been tried.
 - Long runs (`make test-top-long`) were not run on this revision.
   `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`, `line_rate` and
   `deep_r1_eight_100km` ran on RTL before the previous revision's admission,
