@@ -21,10 +21,25 @@ honoured per byte lane on every writable register, and a write with a checked
 field is judged on the merged word (old bytes where the strobe is low).
 ``PPROT`` is not used.
 
-Transfers may follow each other with no idle cycle: ``PSEL`` stays high,
+Transfers may follow each other with no idle cycle. ``PSEL`` stays high,
 ``PENABLE`` drops for the next setup phase, and the next transfer again takes
 its own wait states. A cycle with ``PENABLE`` high and ``PSEL`` low is not an
-access. It is ignored and flagged by an assertion.
+access. It is ignored and flagged by an assertion. The block looks only at
+cycles with ``PSEL`` and ``PENABLE`` both high, and takes the first such cycle
+outside a transfer as its first access cycle, so a transfer without a setup
+phase is handled and not flagged. ``PADDR``, ``PWRITE``, ``PWDATA`` and
+``PSTRB`` must hold through the access phase. An assertion flags a change, and
+the outcome of such a transfer is not specified.
+
+``PRDATA`` is zero for every write, for every transfer that returns
+``PSLVERR`` and for a read of ``CNT_CLEAR``. An address that is in no table
+below takes one wait state whatever block it lies in, the counter block and
+its gaps included. A write with every ``PSTRB`` bit low leaves an RW register
+unchanged and returns no error, unless the register refuses every write in the
+current state (the ring area registers while spilling, below). The same write
+to a read-only or unmapped address returns ``PSLVERR``. Writes to a counter
+never return ``PSLVERR``. Bits of a written word above or between the fields
+of a register are ignored, so ``LOCAL_RATE`` is judged on bits 1:0 alone.
 
 While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
 access whose setup phase falls in the first cycle after reset is handled
@@ -179,6 +194,10 @@ Global and interrupt registers
   100 Gb/s. The value 3 is refused.
 - ``quanta_step`` is the number of 1/1024 pause quanta that one core cycle
   lasts at 100 Gb/s. 500 is exact for a 400 MHz clock (2.5 ns over 5.12 ns).
+  Every value from 0 to 2,047 is taken. With 0 no quantum is ever counted, so
+  no received pause and no refresh period runs out. The local port uses the
+  step shifted right by one bit at 50 Gb/s and by two at 25 Gb/s, with the
+  remainder dropped.
 - Writing 1 to ``CNT_CLEAR.all`` clears every counter in the first access
   cycle, as a write to each of them in that cycle would. An event presented
   in that cycle is counted after the clear. A write with ``PSTRB[0]`` low
@@ -188,11 +207,19 @@ Interrupt causes
 ----------------
 
 ``IRQ_STATUS`` holds one sticky bit per cause. A bit is set by its event and
-cleared by writing 1 to it. A read returns ``IRQ_STATUS`` as it was in the
-first access cycle, so a cause set in that cycle shows at the next read.
-``o_irq`` is a flop, high while any bit of
+cleared by writing 1 to it with ``PSTRB[0]`` high. A read returns
+``IRQ_STATUS`` as it was in the first access cycle, so a cause set in that
+cycle shows at the next read. ``o_irq`` is a flop, high while any bit of
 ``IRQ_STATUS & IRQ_ENABLE`` is set, and it follows a change of either register
-one cycle later.
+one cycle later. In cycle terms:
+
+- a cause whose event is presented in cycle ``e`` (the counter event of the
+  same name, at the delay the counter section gives) sets its bit from cycle
+  ``e + 1``, and ``o_irq`` can rise in cycle ``e + 2``;
+- a write to ``IRQ_ENABLE`` or ``IRQ_STATUS`` with first access cycle ``a``
+  changes the register from cycle ``a + 1`` (the ``PREADY`` cycle), and
+  ``o_irq`` follows in cycle ``a + 2``;
+- causes of several bits in one cycle set every one of them.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +386,31 @@ and ``PAUSE_TIME`` and ``SRC_MAC`` on the PFC frames it sends.
   transmit side. Other classes share the remaining bandwidth by deficit round
   robin with ``DRR_QUANTUM[c]`` bytes a round.
 
+Changes of these registers while traffic runs act as follows.
+
+- A ``PCP_MAP`` write moves a running received pause with its priority. The
+  class of the new map is paused from the second cycle after the ``PREADY``
+  cycle, and the old class is released then if no other priority holds it.
+  The XOFF priorities of sent PFC frames are translated with the new map from
+  the cycle after ``PREADY``. A priority that no longer maps to an XOFF class
+  is named with time zero in the next frame, and one that now does is named
+  with the pause time.
+- With ``pfc_rx_en`` clear a received PFC frame is consumed, loads nothing and
+  is counted in no counter. Timers already running are kept and run out
+  normally. A priority whose class is lossy in the paused direction is not
+  loaded or counted either, and a running timer is kept when its class
+  becomes lossy.
+- With ``pfc_tx_en`` clear the port sends no PFC frame, not even an XON for
+  the priorities it last named XOFF, and ``XOFF`` still shows the admission
+  state. Setting ``pfc_tx_en`` while a class is XOFF sends an XOFF at once.
+- A new ``pause_time`` is carried by the next PFC frame sent and does not by
+  itself send one. A refresh period already running keeps its length, and the
+  next frame starts a period of the new half time.
+- A ``strict`` or ``DRR_QUANTUM`` write keeps every deficit. A frame is charged
+  to its class's deficit only if the class is not strict when the frame's
+  last beat is read. A quantum of zero leaves a class unserved for good once
+  its deficit is negative, so software must write a quantum of at least 1.
+
 Admission registers
 -------------------
 
@@ -456,6 +508,16 @@ register and are driven as zero.
   ``hdrm_extra`` and can be read in ``S2L_HEADROOM``.
 - ``xon_delta`` is the hysteresis subtracted from every XOFF limit for the XON
   test.
+- The XOFF, XON and drop tests, the charge and credit points of ``USE`` and
+  ``TOTAL`` and the delay from a write of each field to ``XOFF`` are given in
+  the admission section.
+- ``pool_limit``, ``headroom``, ``xon_delta``, ``span_km`` and ``hdrm_extra``
+  are not checked. A ``pool_limit`` above what the pool holds only moves XOFF
+  later, and the room test at SOF still keeps the pool from overflowing, so
+  lossless frames then become overrun drops. A headroom at or above
+  ``pool_limit`` gives a shared pool of zero, which holds every lossless class
+  XOFF. An ``xon_delta`` at or above an XOFF limit makes that XON limit zero,
+  so the class never goes XON while the limit stays there.
 
 The reset value of ``L2S_HEADROOM`` covers the data that can still arrive from
 the local switch after a class goes XOFF. We count it at 100 Gb/s
@@ -561,7 +623,15 @@ Deep path registers
   ``REFILL_CELLS`` values below 448 and ``RESERVE_CELLS`` values below 317
   are refused.
 - A partly filled HBM block is written out after ``flush_cycles`` cycles
-  without a new record of its class.
+  without a new record of its class. Each class counts the cycles since the
+  packer last placed a part of one of its records, saturating at 65,535, and
+  the count is compared with ``flush_cycles`` in every cycle, so a new value
+  applies at once. With 0 a partial block is written as soon as the packer is
+  free.
+- ``SPILL_CELLS``, ``REFILL_CELLS`` and ``RESERVE_CELLS`` are used at every
+  SOF and every refill pick as they stand, so a ``SPILL_CELLS[c]`` below the
+  class's current cells spills the class at its next SOF. Setting ``enable``
+  again lets any class enter spill mode at its next SOF.
 
 Status registers
 ----------------
@@ -664,14 +734,35 @@ read (the first access cycle).
      - 0
 
 - ``local_pause`` bit ``c`` is set while local TX holds class ``c`` paused by a
-  received PFC frame, and ``span_pause`` likewise for span TX.
+  received PFC frame, and ``span_pause`` likewise for span TX. The class is
+  that of the paused direction's map (the span map for local TX). A bit is set
+  from cycle 3 after the PFC frame's ``tlast`` and falls as the PFC section
+  gives.
 - ``l2s_xoff`` and ``s2l_xoff`` are the XOFF states of the two admission units,
-  sent as PFC on local TX and span TX.
+  sent as PFC on local TX and span TX. A change in cycle ``x`` is translated in
+  cycle ``x + 1``, and a PFC frame carrying it is offered in that cycle at the
+  earliest and starts on the port in cycle ``x + 2`` at the earliest. It waits
+  for the end of a frame in progress and for 48 cycles after the port's last
+  PFC frame.
+- ``spill_mode`` bit ``c`` is the spill bit of class ``c`` (admission
+  section). ``clk_en`` is the spill unit's clock enable. It is high in the
+  cycle a spill bit is first set and stays high until every class has joined
+  and the unit is empty.
+- ``seg_used`` is the number of HBM segments held by classes, without the free
+  list and the segment held ready. A class that has spilled keeps its newest
+  segment when its ring is empty, so after the rings drain ``seg_used`` is the
+  number of classes that have spilled since reset.
+- ``POOL_A_FREE`` and ``POOL_B_FREE`` are free cells, without any
+  reservation.
 - ``USE`` and ``TOTAL`` are in cells for ``l2s`` and in bytes for ``s2l``.
-- The reset column for status gives the value in an idle block after reset:
-  every cell free except the eight pre-allocated tails, and the ``s2l``
-  headroom of the default 100 km span (100 x 122,500 + 18,432 + 16,384 bytes),
-  available once admission has computed it.
+  ``S2L_USE`` includes the bytes of the class in the spill unit and in HBM.
+  ``S2L_HEADROOM`` shows a write of ``span_km`` or ``hdrm_extra`` four cycles
+  after the write takes effect, and admission uses the old value until then.
+- The reset column for status gives the value in an idle block from the first
+  cycle after reset. Pool A has every cell free except the eight pre-allocated
+  tails, and pool B every cell except its eight main and eight side tails. The
+  ``s2l`` headroom is that of the default 100 km span (100 x 122,500 + 18,432
+  + 16,384 bytes), because the reset lasts at least 16 cycles.
 
 Counters
 --------
@@ -688,28 +779,32 @@ counter ``X`` of class ``c`` is at ``X + 8c``.
      - Counts
    * - ``0x1000 + 8c``
      - ``LOCAL_RX_FRAMES[c]``
-     - data frames received on local RX and forwarded to admission
+     - data frames received on local RX without error, runts and giants
+       excluded
    * - ``0x1040 + 8c``
      - ``LOCAL_RX_BYTES[c]``
      - client bytes of those frames
    * - ``0x1080 + 8c``
      - ``LOCAL_TX_FRAMES[c]``
-     - frames read for local TX by its scheduler
+     - frames read for local TX by its scheduler, our own PFC frames
+       excluded
    * - ``0x10C0 + 8c``
      - ``LOCAL_TX_BYTES[c]``
      - client bytes of those frames
    * - ``0x1100 + 8c``
      - ``LOCAL_RX_ERR[c]``
-     - forwarded local RX frames that ended with the error flag
+     - local RX data frames that ended with the error flag, runts and giants
+       excluded
    * - ``0x1140 + 8c``
      - ``LOCAL_RUNT[c]``
      - local RX frames under 60 bytes, dropped
    * - ``0x1180 + 8c``
      - ``LOCAL_GIANT[c]``
-     - local RX frames over 9,212 bytes, dropped
+     - local RX data frames over 9,212 bytes, dropped
    * - ``0x11C0 + 8c``
      - ``LOCAL_MAC_CTRL[c]``
-     - local RX MAC control frames other than a good PFC frame
+     - local RX MAC control frames other than a good PFC frame, runts
+       excluded
    * - ``0x1200 + 8c``
      - ``LOCAL_PFC_RX[c]``
      - PFC frames accepted on local RX that paused or released class ``c``
@@ -803,8 +898,82 @@ counter ``X`` of class ``c`` is at ``X + 8c``.
 Every counter is RW with reset value 0 and counts the event of the unit that
 owns it, indexed by the class reported with the event. Receive-side drop
 counters (``RX_ERR``, ``RUNT``, ``GIANT``, ``MAC_CTRL``) use the class the
-receive side reports for the frame. A byte counter adds the frame's client
-bytes, without FCS, preamble or gap.
+receive side gives the frame (receive ports, in the interface section). A
+byte counter adds the frame's client bytes, without FCS, preamble or gap.
+Every counter wraps modulo 2^64.
+
+A counter read includes exactly the events presented before its first access
+cycle. The table gives the cycle in which each event is presented, counted
+from the port transfer that causes it (cycle 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Cause at the port
+     - Presented in cycle
+   * - ``RX_FRAMES``, ``RX_BYTES``, ``RX_ERR``, ``RUNT``, ``MAC_CTRL``
+     - ``tlast`` accepted on the receive port
+     - 2
+   * - ``GIANT``
+     - 144th beat accepted, or ``tlast`` when that beat ends the frame
+     - 2
+   * - ``PFC_RX``
+     - ``tlast`` of the PFC frame accepted
+     - 3
+   * - ``ACCEPT_*``, ``LOSSY_DROP``, ``OVERRUN_DROP``, ``S2L_SPILL_*``
+     - ``tlast`` accepted on the receive port
+     - 3
+   * - ``TX_FRAMES``, ``TX_BYTES``
+     - last cell of the frame read from the pool, before its ``tlast`` leaves
+       the port
+     - 1 after the read returns
+   * - ``PFC_TX``
+     - PFC frame offered to the transmit port's two-entry buffer
+     - 1, which is the first cycle its beat can show on ``tvalid``
+   * - ``HBM_WR_RESP_ERR``
+     - ``BVALID`` and ``BREADY`` with an error response
+     - 1
+   * - ``HBM_RD_RESP_ERR``
+     - last beat of a read burst with an error on any beat
+     - 2
+   * - ``REFILL_*``, ``HBM_ERR_FRAMES``, ``HBM_LOST_FRAMES``,
+       ``SEG_DROP_FRAMES``
+     - internal to the spill unit (append to pool B, frame handed to pool B,
+       end of a run of skipped lanes, dispatch of a staged frame)
+     - 1 after that event
+
+A frame can therefore be counted in ``TX_FRAMES`` before its ``tlast`` is
+accepted at the port, and a checker that reads after the port has been idle
+finds every frame that left.
+
+What each event covers:
+
+- A data frame is counted once on the receive side, in exactly one of
+  ``RX_FRAMES``, ``RX_ERR``, ``RUNT`` or ``GIANT``. Errored frames and giants
+  still reach admission with their error flag, and admission counts them in
+  ``LOSSY_DROP`` or ``OVERRUN_DROP`` when it drops them, and in no counter
+  when it forwards them. So for every class, ``RX_FRAMES`` equals ``ACCEPT``
+  plus the drops of frames without error.
+- ``S2L_ACCEPT`` counts every admitted good frame, those steered to the spill
+  unit included. ``S2L_SPILL`` counts those steered to the spill unit,
+  drain-through frames included. A spilled frame is later counted once in
+  ``REFILL_FRAMES`` (appended to pool B, with or without the HBM error flag)
+  or in ``SEG_DROP_FRAMES``, or it is lost in a run that ``HBM_LOST_FRAMES``
+  counts.
+- ``HBM_ERR_FRAMES`` counts when the flagged frame is handed to pool B, before
+  it is transmitted.
+- ``HBM_LOST_FRAMES`` uses the class of the ring being read.
+- ``SEG_DROP_FRAMES`` counts when the staged frame is dispatched, after its
+  ``S2L_ACCEPT`` and ``S2L_SPILL`` events.
+- ``HBM_WR_RESP_ERR`` counts write responses and ``HBM_RD_RESP_ERR`` read
+  bursts, once each, with ``SLVERR`` or ``DECERR``. ``EXOKAY`` is not an
+  error.
+- ``PFC_RX[c]`` counts a frame once if it loaded any priority of class ``c``,
+  a release (time zero) included, whether or not the class was paused.
+  ``PFC_TX[c]`` counts a sent frame once if it names any priority of class
+  ``c`` through the port's own PCP map, with the pause time or with zero,
+  refreshes included.
 
 Two deep-path counters follow the events of the spill unit rather than their
 names:
@@ -871,15 +1040,23 @@ Requests that meet on one register
      - The bit stays set
    * - Several causes of one interrupt bit in one cycle
      - The bit is set once
+   * - Causes of different interrupt bits in one cycle
+     - Every bit is set
+   * - A write to ``IRQ_ENABLE`` and a cause in one cycle
+     - Both take effect, and ``o_irq`` reflects both one cycle after the
+       ``PREADY`` cycle
    * - A write to ``HBM_BASE_LO``, ``HBM_BASE_HI`` or ``SEG_COUNT`` in the
-       cycle a class enters spill mode
-     - Decided by ``SPILL_MODE`` (spill bits and ``clk_en``) in the write
-       cycle. A class that enters spill mode in that same cycle does not
-       refuse the write, and software must only move the ring area while
-       ``SPILL_CTRL.enable`` is clear and ``SPILL_MODE`` reads zero
-   * - A configuration write while traffic runs
-     - The new value drives the units from the cycle in which ``PREADY`` is
-       high
+       cycle a class enters spill mode, or while ``SPILL_CTRL.enable`` is set
+       and ``SPILL_MODE`` reads zero
+     - Decided by ``SPILL_MODE`` (spill bits and ``clk_en``) in the first
+       access cycle, so the write is taken. The new area applies from the
+       ``PREADY`` cycle, before the first beat of the entering class reaches
+       staging, so that class and every later one use the new area. Software
+       should still move the ring area only while ``SPILL_CTRL.enable`` is
+       clear and ``SPILL_MODE`` reads zero
+   * - A write to ``SEG_COUNT`` and the spill unit taking a new segment
+     - They cannot meet, because the unit takes a segment only while
+       ``clk_en`` is set, which refuses the write
 
 Counter implementation
 ----------------------
