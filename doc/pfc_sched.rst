@@ -140,7 +140,8 @@ in the direction that the port's own transmitter carries:
 A time of zero clears the timer at once (XON). A later frame replaces the
 timer's value. Class ``c`` of a transmit port is paused while any priority that
 maps to ``c`` has a nonzero timer, and the maps are applied every cycle, so a
-map change moves a running pause to the new class at once. ``pfc_class`` in the
+map change moves a running pause to the new class (the register map gives the
+cycle). ``pfc_class`` in the
 event names the classes of the priorities that were loaded (paused or released).
 With ``pfc_rx_en`` clear an accepted PFC frame changes nothing and is reported
 with an empty ``pfc_class``.
@@ -203,8 +204,11 @@ the cycle it is offered to the port and carries:
 - no other priority (its enable bit and time are zero).
 
 Every frame that names an XOFF priority restarts the refresh timer with
-``pause_time / 2`` (``pause_time`` shifted right by one) quanta of the port, so
-a refresh is sent every half pause time while any class is XOFF. The
+``pause_time / 2`` (``pause_time`` shifted right by one) quanta of the port,
+counted from the cycle the frame is offered, so a refresh is requested every
+half pause time while any class is XOFF. The refresh is offered at the next
+frame boundary after the request, so it can trail the period by the rest of a
+frame in progress. The
 pause-time register is expected to hold at least 512, so a refresh that waits
 behind a maximum frame (about 145 quanta) is still sent well before the far
 end's timer runs out.
@@ -212,7 +216,9 @@ end's timer runs out.
 A requested frame is offered at the next frame boundary, ahead of any data
 frame, and is never paused. Two PFC frames of one port are offered at least 48
 cycles apart. A change that comes during those 48 cycles is sent in the next
-frame, which carries the state at that time. The ``tx_pfc_valid``
+frame, which carries the state at that time. Changes that come before a frame
+is offered are merged into it, and a change that is undone before the frame is
+offered sends nothing. The ``tx_pfc_valid``
 event pulses when a frame is offered, and ``tx_pfc_class`` names the classes of
 its enabled priorities.
 
@@ -295,7 +301,8 @@ ahead of the new frame is at most the threshold of the port's rate:
      - 7.8125
 
 The queued wire time is the scheduler's own count, in bytes, of every
-committed frame that has not yet left the port model. A frame is counted from
+committed frame that has not yet left the port model and of our own PFC
+frames (below). A frame is counted from
 its commit as its client length plus 24, where the length is the one the pool
 shows on ``i_head_bytes`` for the class at the commit. Once its beats are
 handed to PFC insertion the count drains at the line rate of the table. The
@@ -311,14 +318,11 @@ and at most 5 cycles of insertion slack, buffer latency and port timing, so
 at most one of them between a commit and the start of the committed frame. The
 bound holds while the MAC takes beats at its line rate.
 
-Our own PFC frames are not in the count, because the scheduler does not see
-them. A PFC frame sent shortly before a commit is therefore still ahead of the
-committed frame without being counted. With a MAC that takes beats at line
-rate, the 48-cycle spacing of our PFC frames keeps this to one frame in the
-budget. A MAC that buffers ahead of its line rate lets several of our PFC frames
-queue behind a long frame, and each one delays the committed frame by its wire
-time beyond the bound. Counting every PFC frame offered on the port (the
-``tx_pfc_valid`` event) in the scheduler's port model closes this gap.
+Our own PFC frames are in the count as well. Every PFC frame offered on the
+port (the ``tx_pfc_valid`` event) adds its 84 wire bytes to the queued wire
+time, because it goes out ahead of every frame still queued. With a MAC that
+takes beats at line rate, the 48-cycle spacing of our PFC frames keeps this to
+one frame in the budget.
 
 Sustaining 65-byte frames at 100 Gb/s needs about three frames in flight from
 the pool, and a threshold of 687 bytes leaves room for seven such frames. At
