@@ -213,8 +213,8 @@ Transmit ports
 - ``o_ltx_tvalid`` and ``o_stx_tvalid`` are low in reset and in the first cycle
   after it. Once a frame has started, ``tvalid`` stays high until its
   ``tlast`` beat is accepted.
-- ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` hold the last beat offered
-  while ``tvalid`` is low and carry no meaning then.
+- ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is
+  low, except in the first cycle of a reset, where they carry no meaning.
 - ``tuser`` on the ``tlast`` beat is set only for a frame delivered with the
   HBM error flag (a frame with bytes in a bad HBM block).
 - Within one class of one direction, frames leave in the order they arrived.
@@ -228,7 +228,7 @@ Transmit ports
   which is counted and raises an interrupt cause.
 - PFC frames of our own are inserted between frames, ahead of any waiting data
   frame, and are never paused. Their layout is given in the PFC section.
-- A data frame starts only when less than two cycles of wire time at the
+- A data frame starts only when at most two cycles of wire time at the
   port's rate (``LOCAL_RATE`` for local TX, 100 Gb/s for span TX) are queued
   ahead of it, so frame starts are paced to the port rate. ``tready`` is the
   only other throttle, and beats inside a frame are never held back.
