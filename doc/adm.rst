@@ -4,9 +4,10 @@ Admission and accounting
 Each direction has one admission unit, ``gtm_adm``. ``adm_l2s`` (local to span)
 counts 64-byte cells of pool A. ``adm_s2l`` (span to local) counts bytes of the
 deep buffer and steers every frame either to pool B or to the spill staging.
-The unit decides at a frame's SOF, forwards the whole frame to exactly one
-target or drops it whole, keeps per-class and total use, evaluates the dynamic
-thresholds and drives XOFF for its direction. Nothing in it waits: a beat on
+
+The unit decides at a frame's SOF and forwards the whole frame to one target or
+drops it whole. It keeps per-class and total use, evaluates the dynamic
+thresholds and drives XOFF for its direction. Nothing in it waits, so a beat on
 ``i_in`` always leaves on ``o_pool`` or ``o_spill`` two cycles later, or is
 discarded.
 
@@ -41,9 +42,9 @@ A frame of ``L`` client bytes is charged as follows.
   cycle are applied together.
 - ``o_total`` is the sum over all eight classes, lossy ones included.
 - A credit larger than the count it applies to is an error of the sender. The
-  count stops at zero (per class and total independently) and the assertion
-  ``a_use_no_underflow`` or ``a_total_no_underflow`` fires in simulation. A
-  count never wraps above ``2^32 - 1``.
+  count stops at zero (per class and total independently), and the assertion
+  ``a_use_no_underflow`` or ``a_total_no_underflow`` fires in simulation.
+- A count never wraps above ``2^32 - 1``.
 
 Shared pool and headroom
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -64,8 +65,8 @@ Dynamic threshold
 ~~~~~~~~~~~~~~~~~
 
 For class ``c`` with alpha code ``k`` (``alpha[c]``), the threshold is
-``T[c] = max(S - U, 0)`` scaled by ``2^(k-6)``: shifted right by ``6 - k`` bits
-for ``k < 6`` and left by ``k - 6`` bits for ``k >= 6``. Codes 0 to 9 give
+``T[c] = max(S - U, 0)`` scaled by ``2^(k-6)``. We shift right by ``6 - k``
+bits for ``k < 6`` and left by ``k - 6`` bits for ``k >= 6``. Codes 0 to 9 give
 alpha from 1/64 to 8. Codes 10 to 15 act as code 9. The left shift keeps all
 bits (35-bit threshold), so it never wraps.
 
@@ -122,23 +123,25 @@ Admission at SOF
 A frame's fate is decided when its SOF beat is on ``i_in`` (cycle ``t``) and
 applies to every beat through its EOF.
 
-Room in the pool. ``i_pool_avail`` lags the pool writes, so the unit counts the
-beats it has sent that the value cannot yet show. The pool has room when::
+Room in the pool. ``i_pool_avail`` lags the pool writes, so we count the beats
+the unit has sent that the value cannot yet show. The pool has room when::
 
    i_pool_avail(t-2) - N - 1 >= MAX_FRAME_CELLS (144)
 
 where ``N`` is the number of cycles from ``t-3`` to ``t`` with ``o_pool_valid``
-high, where a cycle whose beat is the SOF of a hand-over (``adm_s2l``) counts
-twice. A hand-over costs pool B one cell at its join, which pool B reserves
-from the cycle that SOF beat reaches it, so its lag is that of a beat. Room in the staging is ``i_spill_room`` in cycle ``t-1``.
+high. A cycle whose beat is the SOF of a hand-over (``adm_s2l``) counts twice,
+because a hand-over costs pool B one cell at its join. Pool B reserves that cell
+from the cycle the SOF beat reaches it, so its lag is that of a beat.
+
+Room in the staging is ``i_spill_room`` in cycle ``t-1``.
 
 Reserve kept for the spill unit (``adm_s2l`` only). The spill unit claims
 pool B cells for refill reads, drain-through frames and guarantees against an
-``i_pool_avail`` as old as the one admission uses, and the ``RESERVE_CELLS``
-floor covers both sides' claims only while admission keeps the reserve. So
-while any class is live in the spill unit, that is its spill bit is set or
-its epoch differs from ``i_pool_epoch`` in cycle ``t-1`` (a hand-over that
-has not joined), a frame for pool B also needs::
+``i_pool_avail`` as old as the one admission uses. The ``RESERVE_CELLS`` floor
+covers both sides' claims only while admission keeps the reserve. A class is
+live in the spill unit while its spill bit is set or its epoch differs from
+``i_pool_epoch`` in cycle ``t-1`` (a hand-over that has not joined). While any
+class is live, a frame for pool B also needs::
 
    i_pool_avail(t-2) - N - 1 >= reserve_cells
 
@@ -150,10 +153,12 @@ frame.
 
 Path (``adm_s2l`` only). The frame goes to the spill staging if the class's
 spill bit is set and this SOF does not hand the class over, or if the bit
-would be set by this SOF (see below). Otherwise it goes to pool B. ``adm_l2s`` always uses pool A.
+would be set by this SOF (see below). Otherwise it goes to pool B.
+``adm_l2s`` always uses pool A.
 
 ``lossless`` and ``enable`` are used as they are in cycle ``t``.
-``spill_cells``, ``refill_cells`` and ``reserve_cells`` are used as they were in cycle ``t-1``.
+``spill_cells``, ``refill_cells`` and ``reserve_cells`` are used as they were
+in cycle ``t-1``.
 
 Drop. The chosen path's room test and the class's threshold test
 ``U[c] >= T[c]`` (from the same snapshot as ``o_xoff`` in cycle ``t``) decide:
@@ -187,8 +192,9 @@ Spill bits
 ~~~~~~~~~~
 
 ``adm_s2l`` keeps one spill bit per class, shown on ``o_spill_mode``, and a
-per-class outstanding ring charge: the charge of every spilled frame without
-``err`` less every ``i_spill_ret`` charge of the class, appended or dropped. A
+per-class outstanding ring charge. The charge is that of every spilled frame
+without ``err``, less every ``i_spill_ret`` charge of the class, appended or
+dropped. A
 spilled EOF on ``i_in`` in cycle ``t`` and a return in cycle ``t`` both count
 from cycle ``t+2``.
 
@@ -197,10 +203,10 @@ when ``enable`` is set and either ``i_pool_class_cells[c]`` in cycle ``t-1`` is
 at least the entry level of ``c``, or ``i_pool_avail(t-2) - N - 1`` (as above) is
 below ``reserve_cells`` or below ``MAX_FRAME_CELLS``. The entry level is
 ``spill_cells[c]``, or ``spill_cells[c] + HANDOVER_CELLS`` while the class's
-raised bit is set (see below). The second limit sends a
-frame to the staging rather than drop it when pool B cannot take it. The bit
-shows on ``o_spill_mode`` from cycle ``t+1``, and the frame's SOF beat leaves
-on ``o_spill_valid`` in cycle ``t+2``.
+raised bit is set (see below). The second limit sends a frame to the staging
+rather than drop it when pool B cannot take it. The bit shows on
+``o_spill_mode`` from cycle ``t+1``, and the frame's SOF beat leaves on
+``o_spill_valid`` in cycle ``t+2``.
 
 Hold. While the bit is set every frame of the class goes to the staging.
 Clearing ``enable`` stops new classes from spilling but does not release a
@@ -239,9 +245,10 @@ The frame goes to pool B with the new epoch, and so do the later frames of
 the class until the bit is set again. ``o_spill_mode`` and ``o_spill_epoch``
 change in cycle ``t+1``. The set rule may fire again at any later SOF of the
 class, at the raised entry level, so entry and exit can still follow each
-other at any frame boundary. Frames
-of the class already steered to the staging are not affected. The spill unit
-and pool B keep them ahead of the new frames (see the deep path notes).
+other at any frame boundary.
+
+Frames of the class already steered to the staging are not affected. The spill
+unit and pool B keep them ahead of the new frames (see the deep path notes).
 
 Raised entry level. After a hand-over the older frames of the class drain
 from the ring into pool B through writer 1 while its new frames build the
@@ -250,8 +257,8 @@ the class's egress carries, the class's cells therefore rise after the
 hand-over by up to the ring's backlog and only then fall. With the entry
 level left at ``spill_cells[c]`` the class spills again on that rise. This is
 worst with 65-byte frames, which take two cells for an 80-byte record, so 64
-ring blocks become about 410 cells of pool B. ``adm_s2l`` therefore keeps one
-raised bit per class:
+ring blocks become about 410 cells of pool B. We therefore keep one raised bit
+per class in ``adm_s2l``:
 
 - A hand-over of ``c`` in cycle ``t`` sets the bit from cycle ``t+1``.
 - The bit is cleared in cycle ``t`` when the hand-over has joined
@@ -262,22 +269,27 @@ raised bit per class:
 - While the bit is set the entry level is ``spill_cells[c]`` plus
   ``HANDOVER_CELLS`` (512 cells).
 
-The rise above ``spill_cells[c]`` is made of three parts. At the hand-over
-the class has fewer than ``spill_cells[c]`` cells, and its refill reads in
-flight can add up to ``max(0, REFILL + 8 - spill_cells[c])`` more, where
-``REFILL`` is the effective refill limit ``max(refill_cells[c], 152)``. The
-ring is near, less than 64 blocks of 31 record lanes behind, and records of
-65 to 72 bytes are the densest in pool B cells (two cells for ten lanes), so
-the ring adds at most ``0.2 x 31 x 64`` plus two cells, 399 cells. Older
-frames that are still in admission's pipeline or in staging add their own
-cells. With the register values of the reset state the level therefore
-holds while at most 56 older 65-byte frames of the class are still staged
-at the hand-over, and with ``refill_cells[c] = spill_cells[c] - 1`` while
-at most 53 are. A steady load that the egress carries keeps far
-fewer than that in staging, because the ring must be near for the
-hand-over. The level is a design margin, not a bound that holds for every
-traffic pattern. If the rise passes it, the class enters spill mode again
-and hands over later, as before this rule.
+The rise above ``spill_cells[c]`` is made of three parts:
+
+- At the hand-over the class has fewer than ``spill_cells[c]`` cells, and its
+  refill reads in flight can add up to ``max(0, REFILL + 8 - spill_cells[c])``
+  more, where ``REFILL`` is the effective refill limit
+  ``max(refill_cells[c], 152)``.
+- The ring is near, less than 64 blocks of 31 record lanes behind, and records
+  of 65 to 72 bytes are the densest in pool B cells (two cells for ten lanes),
+  so the ring adds at most ``0.2 x 31 x 64`` plus two cells, 399 cells.
+- Older frames that are still in admission's pipeline or in staging add their
+  own cells.
+
+With the register values of the reset state the level therefore holds while
+at most 56 older 65-byte frames of the class are still staged at the
+hand-over, and with ``refill_cells[c] = spill_cells[c] - 1`` while at most 53
+are. A steady load that the egress carries keeps far fewer than that in
+staging, because the ring must be near for the hand-over.
+
+The level is a design margin, not a bound that holds for every traffic
+pattern. If the rise passes it, the class enters spill mode again and hands
+over later, as before this rule.
 
 Only the class-cells part of the set rule changes. The pool-low part, the
 room and reserve tests and the charges are as before, so the headroom
@@ -301,12 +313,12 @@ clearing are done in the stage that steers the SOF, so a SOF of ``c`` in cycle
 ``o_spill_mode`` falls in cycle ``t+1``, so it is high with every beat of the
 class on ``o_spill_valid``. A return in cycle ``r`` that brings the count to
 zero allows the clear from cycle ``r+2`` at the earliest. A return larger than
-the outstanding charge is an error of the spill unit: the count stops at zero
+the outstanding charge is an error of the spill unit. The count stops at zero
 and ``a_ring_no_underflow`` fires. With the charge zero no frame of the class
 is left in the spill unit, so this clear needs no hand-over. It releases a
 class whose traffic stopped while it was spilling.
 
-The staging must account for the beats in flight: up to 4 beats can reach it
+The staging must account for the beats in flight. Up to 4 beats can reach it
 after ``i_spill_room`` was sampled high, so ``i_spill_room`` means room for a
 maximum frame plus 4 beats.
 
@@ -365,4 +377,5 @@ Invariants checked by assertions
   of the previous spilled frame are still on their way to the staging.
 
 ``U <= S + H`` (headroom not overrun) depends on the sender honouring XOFF, so
-the unit covers it but does not assert it. The top-level testbench checks it.
+we cover it in the unit but do not assert it there. The top-level testbench
+checks it.
