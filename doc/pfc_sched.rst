@@ -2,12 +2,14 @@ PFC and egress scheduling
 -------------------------
 
 ``gtm_pfc`` terminates priority flow control on both ports. Its receive side
-classifies data frames for admission and consumes MAC control frames, its
+classifies data frames for admission and consumes MAC control frames. Its
 pause timers turn received PFC frames into per-class pause bits for the
-schedulers, and its transmit side inserts our own PFC frames between the frames
-of each scheduler. ``gtm_sched`` is instantiated once per transmit port. It
-picks classes by strict priority over deficit round robin, reads their frames
-from the cell pool into a transmit FIFO and hands them to PFC insertion.
+schedulers, and its transmit side inserts our own PFC frames between the
+frames of each scheduler.
+
+``gtm_sched`` is instantiated once per transmit port. It picks classes by
+strict priority over deficit round robin, reads their frames from the cell
+pool into a transmit FIFO and hands them to PFC insertion.
 
 In this section a frame's ``tlast`` is "in cycle 0" when its ``tlast`` beat is
 accepted at the port in that cycle, and later cycles are counted from it.
@@ -233,7 +235,7 @@ Transmit stream
 - ``tuser`` is set only on the last beat of a frame read with ``err`` set.
 - ``tvalid`` is low in reset and never drops inside a frame. The outputs come
   from a two-entry buffer, and ``tready`` reaches only flops.
-- PFC insertion keeps a model of the port: every beat it offers, our PFC
+- PFC insertion keeps a model of the port. Every beat it offers, our PFC
   frames included, is counted with 24 more bytes per frame and drained at line
   rate. The first beat of a data frame is taken from the scheduler only when
   the model holds at most two cycles of wire time. Until then the frame waits
@@ -252,18 +254,21 @@ and the class is not paused. Classes with their bit set in ``strict`` are
 served first, the highest eligible class number winning. The other classes
 share the remaining bandwidth by deficit round robin:
 
-- every class has a signed deficit in bytes, zero after reset;
+- every class has a signed deficit in bytes, zero after reset, and the turn
+  is on class 0 after reset;
 - the class being served keeps its turn while it is eligible and its deficit
   is not negative. Otherwise the turn moves, in increasing class order with
   wrap-around, to the next eligible class whose deficit is not negative;
 - when no eligible round-robin class has a deficit that is not negative, a new
-  round starts: every eligible round-robin class adds its ``drr_quantum``,
-  all in one cycle, and the selection waits for the next cycle;
+  round starts, in which every eligible round-robin class adds its
+  ``drr_quantum``, all in one cycle, and the selection waits for the next
+  cycle;
 - a frame's client length is subtracted from its class's deficit when its last
   beat has been read, so a class may go negative and then waits for a later
   round;
 - a class that is not ready has a positive deficit cleared to zero. A negative
-  deficit is kept, and a paused class keeps its deficit and gets no quantum.
+  deficit is kept. A paused class keeps its deficit, gets no quantum and loses
+  the turn to the next eligible class.
 
 Because the charge comes after the read, a class can be committed again before
 its previous frame is charged, so a class can overrun its share by the frames
