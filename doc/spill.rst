@@ -9,29 +9,40 @@ in the order they entered it. Frames of different classes may interleave on
 every interface, including writer 1, where cells of different classes can
 alternate while the frames of one class never do.
 
-The unit is built from these parts (``rtl/spill``):
+The unit is built from these parts in ``rtl/spill``.
 
-- staging, a store-and-forward FIFO that drops errored frames
-  (``gtm_spill_stage``);
-- the packer, which dispatches staged frames, turns them into records and
-  records into blocks, and keeps one partial block per class in a block store
-  (``gtm_spill_pack``);
-- the segment manager, with the free list, the successor table and segment
-  release (``gtm_spill_seg``);
-- the write engine, with AXI writes, commit and the failed-write list
-  (``gtm_spill_wr``);
-- the refill engine, with AXI reads, pool B reservations and the pool B free
-  count less the unit's own recent claims (``gtm_spill_rd``);
-- the tracker, with 64 tags, the landing buffer and the per-class release
-  order (``gtm_spill_trk``);
-- the unpacker, which turns blocks back into cells (``gtm_spill_unpack``),
-  with the block and record header checks of each burst
-  (``gtm_spill_unpack_check``);
-- the hand-over logic, with the caught-up flags, the refill read limits and
-  the join request (``gtm_spill_hand``);
-- the writer 1 select between drain-through frames and refilled cells
-  (``gtm_spill_w1``);
-- the charge return to ``adm_s2l`` and the event outputs (``gtm_spill_ret``).
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Part
+   * - ``gtm_spill_stage``
+     - Staging, a store-and-forward FIFO that drops errored frames
+   * - ``gtm_spill_pack``
+     - The packer, which dispatches staged frames, turns them into records and
+       records into blocks, and keeps one partial block per class in a block
+       store
+   * - ``gtm_spill_seg``
+     - The segment manager, with the free list, the successor table and
+       segment release
+   * - ``gtm_spill_wr``
+     - The write engine, with AXI writes, commit and the failed-write list
+   * - ``gtm_spill_rd``
+     - The refill engine, with AXI reads, pool B reservations and the pool B
+       free count less the unit's own recent claims
+   * - ``gtm_spill_trk``
+     - The tracker, with 64 tags, the landing buffer and the per-class release
+       order
+   * - ``gtm_spill_unpack``, ``gtm_spill_unpack_check``
+     - The unpacker, which turns blocks back into cells, with the block and
+       record header checks of each burst
+   * - ``gtm_spill_hand``
+     - The hand-over logic, with the caught-up flags, the refill read limits
+       and the join request
+   * - ``gtm_spill_w1``
+     - The writer 1 select between drain-through frames and refilled cells
+   * - ``gtm_spill_ret``
+     - The charge return to ``adm_s2l`` and the event outputs
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -74,13 +85,13 @@ Charge return
 for every drop. It is registered on the ungated clock and is forced to zero
 while ``i_rst_n`` is low, including the first cycle of a reset.
 
-- Append: one cycle after ``i_pb_append`` pulses, ``o_ret`` returns
+- Append. One cycle after ``i_pb_append`` pulses, ``o_ret`` returns
   ``record_bytes(i_pb_append.bytes)`` for ``i_pb_append.cls`` with ``drop``
   clear. This covers refilled frames, frames delivered with ``err`` set and
   drain-through frames.
-- Segment drop: ``record_bytes(len)`` with ``drop`` set, once per dropped
+- Segment drop. ``record_bytes(len)`` with ``drop`` set, once per dropped
   frame.
-- Skipped lanes: the number of skipped lanes times 8 with ``drop`` set, once
+- Skipped lanes. The number of skipped lanes times 8 with ``drop`` set, once
   for every burst in which lanes were skipped (see read errors).
 
 An append always goes first. A drop return waits in a queue for a cycle without
@@ -233,17 +244,17 @@ all of these hold:
   ``i_pb_main_cells[c]`` and ``resv`` the class's own outstanding
   reservation (the register block accepts only targets of 448 or more, so at
   the block's ports the limit is ``REFILL_CELLS[c]``);
-- the pool B rule: either the class is inside its guarantee
-  (``cells + resv + 8 ≤ G[c]``, see below), or ``avail ≥ 13`` and local TX
-  does not pause the class (``i_tx_paused[c]`` clear).
+- the pool B rule, which holds when the class is inside its guarantee
+  (``cells + resv + 8 ≤ G[c]``, see below), or when ``avail ≥ 13`` and local
+  TX does not pause the class (``i_tx_paused[c]`` clear).
 
 ``cells`` counts the class list alone. The side run of a class that is handing
 over cannot be read before the join, and the join waits for the class's refill,
 so counting the side run here could stop refill for good. ``avail`` is
-``i_pb_avail`` less every reservation the unit made in the last
-``AVAIL_LAT`` + 2 cycles (8 cells for each read issued, ``ceil(len/64)`` for
-each drain-through frame started, and each guarantee claimed), because
-``o_pb_resv`` reaches ``i_pb_avail`` that late. A refill read and a drain-through frame can start in
+``i_pb_avail`` less every reservation the unit made in the last ``AVAIL_LAT`` +
+2 cycles (8 cells for each read issued, ``ceil(len/64)`` for each drain-through
+frame started, and each guarantee claimed), because ``o_pb_resv`` reaches
+``i_pb_avail`` that late. A refill read and a drain-through frame can start in
 one cycle, so the drain-through test keeps room for a read as well.
 
 Every read reserves ``BLOCK_CELLS`` = 8 cells, the most cells one block can
@@ -361,12 +372,12 @@ Leaving spill mode
 ~~~~~~~~~~~~~~~~~~
 
 A class leaves spill mode by a hand-over, which needs no gap in its traffic.
-Once its ring is near (``o_caught_up``, defined below), ``adm_s2l`` clears
-the spill bit at the class's next SOF and sends that frame and every later one to pool B writer 0. Frames
-of the class still in the spill unit at that moment are drained through writer
-1 as before, while writer 0 builds a side run of the class in pool B that the
-reader cannot see. When the last of the older frames has been written, the
-side run joins the end of the class list in one step.
+Once its ring is near (``o_caught_up``, defined below), ``adm_s2l`` clears the
+spill bit at the class's next SOF and sends that frame and every later one to
+pool B writer 0. Frames of the class still in the spill unit at that moment are
+drained through writer 1 as before, while writer 0 builds a side run of the
+class in pool B that the reader cannot see. When the last of the older frames
+has been written, the side run joins the end of the class list in one step.
 
 Caught up
   A class's ring is caught up when its read position equals the end of its
@@ -410,11 +421,10 @@ Hand-over bound
 
 Staged frames of the class
   Frames of the older epoch that are still in staging drain through writer 1
-  whenever the ring is exactly caught up and pool B has room by the rule
-  below.
-  Otherwise they are packed into the ring, which only delays the join. A staged frame never waits, so frames
-  of other classes never wait behind it. A frame drains through when all of
-  these hold:
+  whenever the ring is exactly caught up and pool B has room by the rule below.
+  Otherwise they are packed into the ring, which only delays the join. A staged
+  frame never waits, so frames of other classes never wait behind it. A frame
+  drains through when all of these hold:
 
   - the ring of its class is caught up as defined above (the exact
     condition, which sees the packer's placement of the previous frame in
@@ -438,10 +448,10 @@ Staged frames of the class
 Join request
   The spill unit raises ``o_pb_join[c]`` for one cycle when its own epoch of
   the class differs from ``i_adm_epoch[c]`` and it holds no frame of its own
-  epoch: none in staging (counting a SOF beat on ``i_in`` in the same cycle),
-  none in the ring up to the epoch boundary, none in a read or in the
-  unpacker, and none open on writer 1. It then takes admission's epoch as its
-  own. The request is registered on the ungated clock. The last older frame
+  epoch. That means none in staging (counting a SOF beat on ``i_in`` in the
+  same cycle), none in the ring up to the epoch boundary, none in a read or in
+  the unpacker, and none open on writer 1. It then takes admission's epoch as
+  its own. The request is registered on the ungated clock. The last older frame
   must have had its EOF beat taken by writer 1, but it need not have been
   appended, because pool B appends in the order of EOF beats and the join
   follows them.
@@ -450,14 +460,16 @@ Writer 1 gate
   The drain-through path and the unpacker start a frame on writer 1 only when
   its epoch equals ``i_pb_epoch`` of its class, so a frame of a newer epoch
   reaches pool B only after the join. For the unpacker the gate sits at read
-  issue: no read of a class is issued between its join request and the join,
+  issue. No read of a class is issued between its join request and the join,
   and reads before the request stop at the boundary, so every burst the
   unpacker takes is of the epoch of its class list, which is then the unit's
-  own epoch. Its beats carry that epoch. Writer 1 never finds its class's main
-  tail held by writer 0 either. A writer-0 frame of the class on the main tail
-  came through admission before any frame that can follow it on writer 1, and
-  staging holds that frame until its EOF, so the writer-0 frame has ended in
-  pool B first. ``i_pb_ready`` is therefore low only for the write port.
+  own epoch. Its beats carry that epoch.
+
+  Writer 1 never finds its class's main tail held by writer 0 either. A
+  writer-0 frame of the class on the main tail came through admission before
+  any frame that can follow it on writer 1, and staging holds that frame until
+  its EOF, so the writer-0 frame has ended in pool B first. ``i_pb_ready`` is
+  therefore low only for the write port.
 
 Re-entry during the hand-over
   A class that meets the entry rule again before its side run has joined
@@ -486,14 +498,14 @@ Re-entry during the hand-over
 Join in pool B
   Pool B takes at most one join a cycle, in a cycle with no writer-0 beat, and
   takes the write port from writer 1 in that cycle. Pending joins are taken in
-  round-robin order from the class after the last one joined. The span
-  receive port carries at most two beats in any three cycles (see the
-  interface specification), and neither PFC receive nor admission adds a beat,
-  so writer 0 is idle at least once in every three cycles. A join also waits
-  until every writer-1 frame of its class that has ended is appended, which
-  takes at most 24 cycles, and the round robin then takes it within 24 more
-  (three for each of the eight classes). A join is therefore taken at most 48
-  cycles after its request. It is described under the cell pools in the design notes. The join
+  round-robin order from the class after the last one joined. The span receive
+  port carries at most two beats in any three cycles (see the interface
+  specification), and neither PFC receive nor admission adds a beat, so writer
+  0 is idle at least once in every three cycles. A join also waits until every
+  writer-1 frame of its class that has ended is appended, which takes at most
+  24 cycles, and the round robin then takes it within 24 more (three for each
+  of the eight classes). A join is therefore taken at most 48 cycles after its
+  request. It is described under the cell pools in the design notes. The join
   never searches a RAM and needs one link write. The frame table entry it
   implies is written later, at an append.
 
@@ -550,18 +562,18 @@ Record starts of a bad block
   from the packer while it is still filling block ``n`` or ``n + 1`` or while
   block ``n`` is the last block read before the class's epoch boundary. A bad
   block whose starts are not yet known waits, and the unpacker serves other
-  classes, while the class's next burst is still landing or block ``n + 1``
-  has been filled. Such a block ``n + 1`` is always read before the join,
-  because the only block whose successor is not is the last block before the
-  boundary, and its starts are known. With the starts known, a header in the bad block whose
-  check passes and whose length ends exactly at the next known start is used,
-  so the frame keeps its length. Any other record starting in the bad block is
-  delimited by the starts alone. It runs to the next known start (the first
-  field of a later good block, or the map of a later bad block) and is
+  classes, while the class's next burst is still landing or block ``n + 1`` has
+  been filled. Such a block ``n + 1`` is always read before the join, because
+  the only block whose successor is not is the last block before the boundary,
+  and its starts are known. With the starts known, a header in the bad block
+  whose check passes and whose length ends exactly at the next known start is
+  used, so the frame keeps its length. Any other record starting in the bad
+  block is delimited by the starts alone. It runs to the next known start (the
+  first field of a later good block, or the map of a later bad block) and is
   delivered with ``err`` set and a length of 8 × (its lanes − 1), which is the
   frame's length rounded up to a multiple of 8. Its charge at append is
-  therefore still the record's charge. Two bad blocks in a row of one class lose
-  the records whose headers lie in the first of them.
+  therefore still the record's charge. Two bad blocks in a row of one class
+  lose the records whose headers lie in the first of them.
 
 Skipping
   A skip ends at the next known record start, which includes the epoch
@@ -596,9 +608,9 @@ Failed writes
 Power
 ~~~~~
 
-Everything except the clock-gate enable, ``o_ret``, ``o_pb_join`` and ``o_evt`` runs on a
-clock from ``gtm_clk_gate``. The enable (``o_clk_en``) is high while any of
-these holds:
+Everything except the clock-gate enable, ``o_ret``, ``o_pb_join`` and ``o_evt``
+runs on a clock from ``gtm_clk_gate``. The enable (``o_clk_en``) is high while
+any of these holds:
 
 - ``i_rst_n`` is low;
 - any bit of ``i_spill_mode`` is set, or ``i_in_valid`` is high;
@@ -624,7 +636,7 @@ Latencies and counts
    * - Item
      - Value
    * - Staging size
-     - 256 words of two beats (512 beats); every frame starts on a word
+     - 256 words of two beats (512 beats), and every frame starts on a word
    * - Staging frames
      - at most 128
    * - ``o_room``
