@@ -200,8 +200,8 @@ from cycle ``t+2``.
 
 Set. At a SOF of class ``c`` in cycle ``t`` that is not dropped, the bit is set
 when ``enable`` is set and either ``i_pool_class_cells[c]`` in cycle ``t-1`` is
-at least the entry level of ``c``, or ``i_pool_avail(t-2) - N - 1`` (as above) is
-below ``reserve_cells`` or below ``MAX_FRAME_CELLS``. The entry level is
+at least the entry level of ``c``, or ``i_pool_avail(t-2) - N - 1`` (as above)
+is below ``reserve_cells`` or below ``MAX_FRAME_CELLS``. The entry level is
 ``spill_cells[c]``, or ``spill_cells[c] + HANDOVER_CELLS`` while the class's
 raised bit is set (see below). The second limit sends a frame to the staging
 rather than drop it when pool B cannot take it. The bit shows on
@@ -350,13 +350,14 @@ Outputs
 Reset
 ~~~~~
 
-Reset clears the counts, the outstanding ring charges, the XOFF, spill,
-raised and epoch bits and any frame in progress. A beat after reset that does not start with a SOF is
-discarded. The reset must last at least 10 cycles, so that the sampled inputs,
-the headroom and the thresholds are valid when it ends. ``i_pool_avail``,
-``i_pool_class_cells``, ``i_pool_epoch``, ``i_spill_caught`` and ``i_spill_room`` are sampled in reset too, so the
-pool and the staging must drive their reset values while ``i_rst_n`` is low. A
-SOF in the first cycle after reset is then admitted by the rules above.
+Reset clears the counts, the outstanding ring charges, the XOFF, spill, raised
+and epoch bits and any frame in progress. A beat after reset that does not
+start with a SOF is discarded. The reset must last at least 10 cycles, so that
+the sampled inputs, the headroom and the thresholds are valid when it ends.
+``i_pool_avail``, ``i_pool_class_cells``, ``i_pool_epoch``, ``i_spill_caught``
+and ``i_spill_room`` are sampled in reset too, so the pool and the staging must
+drive their reset values while ``i_rst_n`` is low. A SOF in the first cycle
+after reset is then admitted by the rules above.
 
 Invariants checked by assertions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
