@@ -376,7 +376,8 @@ Where requests meet
    * - Counter events and register accesses in one cycle
      - As the register map states
    * - Read bursts of different classes
-     - Any order at the HBM port. Each class's frames are delivered in ring order
+     - Any order at the HBM port. Each class's frames are delivered in ring
+       order
    * - An ingress frame for pool B, a drain-through frame, a refill read and
        a ring's first data (its refill guarantee) within a few cycles
      - Each is decided on a pool B count a few cycles old. Pool B's free cells
