@@ -197,8 +197,8 @@ the frame.
      - Classified and admitted, or tail-dropped (lossy classes only)
      - ``RX_FRAMES``, ``RX_BYTES``, then an admission counter
 
-A data frame's class comes from its 802.1Q PCP (TPID 0x8100 at bytes 12 and
-13) through the receive port's PCP map. Any other frame, a MAC control frame
+A data frame's class comes from its 802.1Q PCP (TPID 0x8100 at bytes 12
+and 13) through the receive port's PCP map. Any other frame, a MAC control frame
 included, takes the port's default class. A tagged frame is always a data
 frame. Frames are forwarded unchanged, tag included. The class of a runt is
 taken from bytes 12 to 14 of its beat even where ``tkeep`` is low, so a

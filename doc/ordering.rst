@@ -78,13 +78,17 @@ Pipeline model
 ~~~~~~~~~~~~~~
 
 The model has one class and three frames of one or two beats, of which one
-may end with the error flag and one may have an idle cycle between its beats. It follows the admission notes exactly: the spill bit
-and the epoch are read and written in the SOF stage, ``i_spill_caught`` and
-``i_pool_epoch`` are used one cycle late, a spilled frame's charge is added in
-the cycle after its EOF, a return is subtracted two cycles after it arrives,
-and beats reach pool B or the staging two cycles after ``i_in``. The caught-up
-bit is registered in the spill unit, so admission sees the ring two cycles
-late. ``o_pb_join`` and ``o_epoch`` are registered.
+may end with the error flag and one may have an idle cycle between its beats.
+It follows the admission notes cycle by cycle:
+
+- the spill bit and the epoch are read and written in the SOF stage;
+- ``i_spill_caught`` and ``i_pool_epoch`` are used one cycle late;
+- a spilled frame's charge is added in the cycle after its EOF, and a return
+  is subtracted two cycles after it arrives;
+- beats reach pool B or the staging two cycles after ``i_in``.
+
+The caught-up bit is registered in the spill unit, so admission sees the ring
+two cycles late. ``o_pb_join`` and ``o_epoch`` are registered.
 
 In every cycle the model may start a frame, fire the entry rule at its SOF,
 end a frame with an error, pack the staged head frame, drain it through,
@@ -93,8 +97,8 @@ the head of the append FIFO. Writer 0 never waits. The ring is a queue of
 frames, because ring order inside the unit is the message model's job.
 
 A record carries no epoch, so the packer marks the epoch boundary in the
-ring and the unit gives each ring frame an epoch from it: the epoch of the
-records past the boundary, or its own epoch of the class before it. The
+ring, and the unit gives each ring frame the epoch of the records past the
+boundary, or its own epoch of the class before it. The
 unpacker's writer-1 gate and the join request use that derived epoch, and the
 boundary is retired once the pool's epoch equals that of the records past it.
 The run starts with the last packed record of either epoch, because the rule
@@ -171,17 +175,18 @@ counterexample.
        without idle cycles, was still in (it is now removed). A later run on
        the loaded machine ran past 300 s
 
+With one failed write the range behaves as a list entry freed at the end of
+its write, which is why ``msg_fixed_range`` and ``msg_fixed_release`` reach
+the same states.
+
 ``make model`` also runs witness configurations, each of which must fail with a
-named property, so that every property is shown to be able to fail. With one
-failed write the range behaves as a list entry freed at the end of its write,
-which is why ``msg_fixed_range`` and ``msg_fixed_release`` reach the same
-states. The witnesses are the
-drain-through rule of finding 1, the two halves of findings 2 and 3, the two
-idle-clear guards of finding 4, the join request of finding 5, the writer-1
-epoch gate, a hand-over that does not wait for the previous join, the lock
-held to the append of finding 6, the boundary against the previous record of
-finding 7 (``pipe_boundary_prev``), an exit test that ignores an open frame, a
-writer 1 that ignores the writer 0 lock, and an unpacker without the
+named property, so that every property is shown to be able to fail. The
+witnesses are the drain-through rule of finding 1, the two halves of findings 2
+and 3, the two idle-clear guards of finding 4, the join request of finding 5,
+the writer-1 epoch gate, a hand-over that does not wait for the previous join,
+the lock held to the append of finding 6, the boundary against the previous
+record of finding 7 (``pipe_boundary_prev``), an exit test that ignores an open
+frame, a writer 1 that ignores the writer 0 lock, and an unpacker without the
 failed-write list (which reads stale data as a record).
 
 Findings
@@ -321,11 +326,10 @@ Without this test the join can come first. The spill unit raises the request
 once writer 1 has taken the EOF beat of the last older frame, while the
 append of that frame waits until both banks have written its cells, and bank
 reads can hold those writes back. A cover run of the pool B hand-over
-harness without the test reached a join in the cycle of that append at step
-7. Order never
-depended on it, because the join entry enters the append FIFO behind the
-frame (finding 6), but the state left one more interleaving that no test
-reached.
+harness without the test reached a join in the cycle of that append at
+step 7. Order never depended on it, because the join entry enters the append
+FIFO behind the frame (finding 6), but the state left one more interleaving
+that no test reached.
 
 With the test, every older writer-1 frame of a class is appended before its
 join, which the hand-over proof shows (``a_join_after_append``). Writer 1
@@ -343,6 +347,7 @@ cycles after ``o_pb_join``. From then the round robin takes the join within
 therefore taken at most 48 cycles after ``o_pb_join``, the figure of the
 deep path notes. Row H8 of the review record gave 24 cycles, before this
 test was added.
+
 The pipeline model still lets the join overtake the append, so it checks
 more interleavings than the RTL now has.
 
@@ -358,12 +363,12 @@ What the models leave out
 - Reset and configuration changes.
 - More classes, frames or blocks. The message model with four frames ran past
   five minutes and was cut back to three. The pipeline model runs with three
-  frames. Four frames without idle cycles are left out of the default runs
-  (see the results), and only the witness of a hand-over that does not wait
-  for the previous join uses them, because two hand-overs need four frames. The pipeline model has one class, so
-  it does not show that other classes never wait for a class that is handing
-  over. That follows from the writer-1 gate and the drain-through rule, which
-  never hold a frame.
+  frames. Four frames without idle cycles are left out of the default runs (see
+  the results), and only the witness of a hand-over that does not wait for the
+  previous join uses them, because two hand-overs need four frames. The
+  pipeline model has one class, so it does not show that other classes never
+  wait for a class that is handing over. That follows from the writer-1 gate
+  and the drain-through rule, which never hold a frame.
 - Widening the bad range by a second failed write. The message model allows
   one write error, so ``msg_fixed_range`` sends that one to the range.
 - The hand-over in the message model, which still leaves spill mode by the

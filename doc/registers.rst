@@ -761,8 +761,9 @@ read (the first access cycle).
 - The reset column for status gives the value in an idle block from the first
   cycle after reset. Pool A has every cell free except the eight pre-allocated
   tails, and pool B every cell except its eight main and eight side tails. The
-  ``s2l`` headroom is that of the default 100 km span (100 x 122,500 + 18,432
-  + 16,384 bytes), because the reset lasts at least 16 cycles.
+  ``s2l`` headroom is that of the default 100 km span
+  (100 x 122,500 + 18,432 + 16,384 bytes), because the reset lasts at least
+  16 cycles.
 
 Counters
 --------
