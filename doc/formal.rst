@@ -2,14 +2,18 @@ Formal proofs
 -------------
 
 We prove with SymbiYosys, at small sizes, the properties that simulation
-misses most easily: the spill ordering rule of ``adm_s2l``, one writer per
-tail in the cell pool, append progress in the cell pool with joins, one
-writer per tail across the hand-over of a class in pool B, and occupancy and
-data order of the FIFO wrapper. Cell conservation closes by k-induction
-only on the condition that every write finds a ready cell, which is not
-proved, and is otherwise checked to a bounded depth. The read order across
-a hand-over is checked only to a bounded depth, below the reachable
-diameter.
+misses most easily. These are proved:
+
+- the spill ordering rule of ``adm_s2l``;
+- one writer per tail in the cell pool;
+- append progress in the cell pool with joins;
+- one writer per tail across the hand-over of a class in pool B;
+- occupancy and data order of the FIFO wrapper.
+
+Cell conservation closes by k-induction only on the condition that every
+write finds a ready cell, which is not proved, and is otherwise checked to a
+bounded depth. The read order across a hand-over is checked only to a bounded
+depth, below the reachable diameter.
 
 ``make formal`` runs every task of every ``.sby`` file one folder below
 ``dv/formal``, three at a time (``FORMAL_JOBS``), prints one line a proof
@@ -17,10 +21,12 @@ and fails on any proof that fails, is left undecided, errors or runs past
 1,800 s (``FORMAL_TIMEOUT``).
 
 Yosys reads the designs through ``read_slang``, which takes only immediate
-assertions. Every property is therefore written twice: as an immediate
+assertions. Every property is therefore written twice, once as an immediate
 assertion in the proof harness, with the little history it needs kept in
-registers, and as concurrent SVA in a checker module that is bound into the
-design for simulation. Note that ``read_slang`` defines ``SYNTHESIS``, which
+registers, and once as concurrent SVA in a checker module that is bound into
+the design for simulation.
+
+Note that ``read_slang`` defines ``SYNTHESIS``, which
 hides every assertion the RTL keeps under ``ifndef SYNTHESIS``, its
 ``FORMAL`` branches included. The tasks listed below read the design with
 ``--no-synthesis-define`` instead, so those branches of ``gtm_cell``,
@@ -93,9 +99,9 @@ unbounded at these sizes. One run by hand at five frames a class and frames of
 up to four beats (``-G RING_DEPTH=5 -G MAX_BEATS=4`` on the ``read_slang``
 line) also passed, in 5 min 42 s, which is too long for ``make formal``.
 
-Induction needs the long-lived state tied together: a frame may stay open at
-the ingress for any number of idle cycles, and a frame may stay in the ring
-for ever. The ``a_inv_*`` assertions do this and are proved with
+Induction needs the long-lived state tied together, because a frame may stay
+open at the ingress for any number of idle cycles and a frame may stay in the
+ring for ever. The ``a_inv_*`` assertions do this and are proved with
 the rest. The main ones say that a pool frame in flight implies an empty
 ring and a clear spill bit, that a clear spill bit implies an empty ring and a
 zero charge, and where X and Y can be. A cover task (depth 24) shows that the
@@ -415,19 +421,19 @@ and the next beat take the two ready cells and the third beat finds both
 queues empty, one cycle before the released cells arrive.
 
 At full size this cannot happen in the same way. Admission asks for
-``MAX_FRAME_CELLS`` (144) available cells, and at two releases a cycle at
-most six of them can be released cells still on their way to a ready queue.
-The search refills each bank's ready queue at one cell a cycle, faster than
-the one write a cycle takes them. The proof size shrinks the frame and
-keeps the lag, so the conserve, count and list tasks admit an ingress frame
-only with ``FRAME_CELLS`` available besides the cells released in the last
-three cycles. With that rule, ``a_alloc_ready`` alone passed a bounded check
-to depth 18 (task ``lag``, steps 0 to 17, ``abc bmc3``, 24 min, stopped by
-a time-out while on step 18). ``gtm_cell`` accepts any ``FRAME_CELLS`` from 2, so a reduced pool
-with an admission threshold near the lag is exposed to this. We propose
-that ``gtm_cell`` check ``FRAME_CELLS`` against the lag in its parameter
-assertion, or that the pool count a release as available only once it is in
-a ready queue. Neither is done here.
+``MAX_FRAME_CELLS`` (144) available cells, and at two releases a cycle at most
+six of them can be released cells still on their way to a ready queue. The
+search refills each bank's ready queue at one cell a cycle, faster than the one
+write a cycle takes them. The proof size shrinks the frame and keeps the lag,
+so the conserve, count and list tasks admit an ingress frame only with
+``FRAME_CELLS`` available besides the cells released in the last three cycles.
+With that rule, ``a_alloc_ready`` alone passed a bounded check to depth 18
+(task ``lag``, steps 0 to 17, ``abc bmc3``, 24 min, stopped by a time-out while
+on step 18). ``gtm_cell`` accepts any ``FRAME_CELLS`` from 2, so a reduced pool
+with an admission threshold near the lag is exposed to this. We propose that
+``gtm_cell`` check ``FRAME_CELLS`` against the lag in its parameter assertion,
+or that the pool count a release as available only once it is in a ready queue.
+Neither is done here.
 
 The allocator timing invariant that induction needs, relating the ready
 queues, the search pipeline and the recent releases to the cells the open
@@ -508,10 +514,11 @@ on the count task ran 6 min, proved one of three assertions and reached
 frame 10.
 
 With the hand-over, conservation is checked by ``cell_handover_conserve``,
-which asserts the RTL's own formal checks in the hand-over harness with one class carrying traffic, side
-runs filling and joins taken, to the depth given in the results below. An
-induction with hand-overs would also need the side runs, the hop cells and
-the join entries tied to the frame numbers, and is not attempted.
+which asserts the RTL's own formal checks in the hand-over harness with one
+class carrying traffic, side runs filling and joins taken, to the depth given
+in the results below. An induction with hand-overs would also need the side
+runs, the hop cells and the join entries tied to the frame numbers, and is not
+attempted.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -654,7 +661,7 @@ append FIFO's store itself rather than the count. The cover task reaches
 frame.
 
 The order task is a bounded check to depth 10, steps 0 to 9 (``smtbmc`` with
-bitwuzla), and carries only the watched class's traffic: the other classes
+bitwuzla), and carries only the watched class's traffic. The other classes
 stay idle, to keep the unrolled model small. The cover task
 ``cell_handover_cover`` (depth 10) reaches ``c_side_read`` and ``c_run_read``
 at step 9. X went through writer 1 before the switch, Y started the side
@@ -784,9 +791,9 @@ freely chosen word with the number of words ahead of it.
 
 It is proved with ``abc pdr`` at ``DEPTH`` 4, at ``DEPTH`` 3, where the
 pointers wrap before a power of two, and at ``DEPTH`` 32, the size of the
-pool's append FIFO, for the writer proof of the cell pool. A copy with the read pointer wrapping at
-the power of two fails ``a_order`` at ``DEPTH`` 3. ``NEVER_FULL`` is not
-proved.
+pool's append FIFO, for the writer proof of the cell pool. A copy with the read
+pointer wrapping at the power of two fails ``a_order`` at ``DEPTH`` 3.
+``NEVER_FULL`` is not proved.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
