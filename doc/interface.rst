@@ -332,7 +332,10 @@ Where requests meet
    * - Requests that meet
      - Outcome
    * - A PFC frame and a data frame ready at the same frame boundary
-     - The PFC frame goes first
+     - The PFC frame goes first. The boundary is at the input of the port's
+       two-entry output buffer, so a data frame whose first beat has entered
+       that buffer, offered on ``tvalid`` or waiting behind the last beat of
+       the previous frame, goes ahead of the PFC frame
    * - XOFF and XON tests of one class hold at once
      - XOFF
    * - A received pause for a class while its frame is on the wire, or while

@@ -74,6 +74,9 @@ Notes on classification:
   A tagged frame is always a data frame.
 - A PFC frame longer than 60 bytes is accepted. Its fields are taken from the
   first beat and it acts at its ``tlast``.
+- The time of a priority whose enable bit is clear is ignored. A PFC frame
+  that loads no priority (none enabled, or every enabled one of a lossy class)
+  is consumed and counted in no counter.
 - A beat accepted in cycle t is on ``o_l2s`` (local port) or ``o_s2l`` (span
   port) in cycle t+2, one beat a cycle at most.
 
