@@ -371,7 +371,9 @@ Where requests meet
        first access cycle of the write or later is classified and admitted
        with the new value of the PCP map, default class, lossless mask,
        spill enable and spill limits, and an earlier frame with the old
-       value. A frame keeps the class it was given at its first beat. The
+       value. A frame keeps the class it was given at its first beat, so
+       frames that change class across the write may leave in either order
+       with respect to each other. The
        thresholds follow the delays of the admission section. The schedulers
        use the new ``STRICT`` and ``DRR_QUANTUM`` from the ``PREADY`` cycle,
        and deficits are kept. A rate change applies at once and rescales
