@@ -139,8 +139,8 @@ Stream format
 
 - A beat carries 64 bytes, byte 0 in ``tdata[7:0]``. ``tkeep`` is all ones
   except on the ``tlast`` beat, where it is contiguous from byte 0 and not
-  zero. A receive beat that breaks this rule is flagged by an assertion, and
-  the byte count of a ``tlast`` beat is then taken from its highest set
+  zero. A receive beat that breaks this rule is flagged by an assertion. The
+  block takes the byte count of a ``tlast`` beat from its highest set
   ``tkeep`` bit.
 - A frame starts at byte 0 of a beat. Frames carry no preamble and no FCS, so a
   client frame is 60 to 9,212 bytes (64 to 9,216 bytes on the wire) and at
