@@ -24,22 +24,7 @@ field is judged on the merged word (old bytes where the strobe is low).
 Transfers may follow each other with no idle cycle. ``PSEL`` stays high,
 ``PENABLE`` drops for the next setup phase, and the next transfer again takes
 its own wait states. A cycle with ``PENABLE`` high and ``PSEL`` low is not an
-access. It is ignored and flagged by an assertion. The block looks only at
-cycles with ``PSEL`` and ``PENABLE`` both high, and takes the first such cycle
-outside a transfer as its first access cycle, so a transfer without a setup
-phase is handled and not flagged. ``PADDR``, ``PWRITE``, ``PWDATA`` and
-``PSTRB`` must hold through the access phase. An assertion flags a change, and
-the outcome of such a transfer is not specified.
-
-``PRDATA`` is zero for every write, for every transfer that returns
-``PSLVERR`` and for a read of ``CNT_CLEAR``. An address that is in no table
-below takes one wait state whatever block it lies in, the counter block and
-its gaps included. A write with every ``PSTRB`` bit low leaves an RW register
-unchanged and returns no error, unless the register refuses every write in the
-current state (the ring area registers while spilling, below). The same write
-to a read-only or unmapped address returns ``PSLVERR``. Writes to a counter
-never return ``PSLVERR``. Bits of a written word above or between the fields
-of a register are ignored, so ``LOCAL_RATE`` is judged on bits 1:0 alone.
+access. It is ignored and flagged by an assertion.
 
 While ``i_rst_n`` is low ``PREADY`` is low and no transfer is accepted. An
 access whose setup phase falls in the first cycle after reset is handled
@@ -62,13 +47,28 @@ cases:
   ``RESERVE_CELLS`` below 317, an alpha code above 9, ``LOCAL_RATE`` of 3,
   ``SEG_COUNT`` below 9 or above 1,024).
 
+``PRDATA`` is zero for every write, for every transfer that returns
+``PSLVERR`` and for a read of ``CNT_CLEAR``. An address that is in no table
+takes one wait state whatever block it lies in, the counter block and its gaps
+included. A write with every ``PSTRB`` bit low leaves an RW register unchanged
+and returns no error, unless the register refuses every write in the current
+state (the ring area registers while spilling). The same write to a read-only
+or unmapped address returns ``PSLVERR``. Writes to a counter never return
+``PSLVERR``. Bits of a written word above or between the fields of a register
+are ignored, so ``LOCAL_RATE`` is judged on bits 1:0 alone.
+
+The block looks only at cycles with ``PSEL`` and ``PENABLE`` both high, and
+takes the first such cycle outside a transfer as its first access cycle, so a
+transfer without a setup phase is handled and not flagged. ``PADDR``,
+``PWRITE``, ``PWDATA`` and ``PSTRB`` must hold through the access phase. An
+assertion flags a change, and the outcome of such a transfer is not specified.
+
 The 448-cell floor of ``REFILL_CELLS`` lets one class refilling alone keep up
-with line rate at 500 ns reads and 20% AXI backpressure: 36 reads of 8 cells
-in flight and one maximum frame and 16 cells in pool B (deep path section,
-refill target).
-Software must also keep every ``REFILL_CELLS[c]`` below its
-``SPILL_CELLS[c]``, which the block does not check because the two are written
-separately.
+with line rate at 500 ns reads and 20% AXI backpressure, with 36 reads of 8
+cells in flight and one maximum frame and 16 cells in pool B (deep path
+section, refill target). Software must also keep every ``REFILL_CELLS[c]``
+below its ``SPILL_CELLS[c]``, which the block does not check because the two
+are written separately.
 
 The 9-segment floor of ``SEG_COUNT`` is one segment for each class and one
 more. Below it, eight spilling classes can each fill their only segment and
@@ -100,17 +100,16 @@ for 8 cycles. In that window we count:
 
 Pool B's free cells less every reservation, as ``o_avail_cells`` shows them,
 then stay at zero or above, however the claims of admission and the spill
-unit fall together. Admission tests
-``RESERVE_CELLS`` for every frame it sends to pool B while ``enable`` is set,
-and also while ``enable`` is clear and a class is still spilling or waiting
-for its join, so this holds in both states. The
-refill guarantee that a class claims when its ring starts to fill takes only
-cells beyond ``RESERVE_CELLS`` and 10 more in the spill unit's view (the
+unit fall together. Admission tests ``RESERVE_CELLS`` for every frame it sends
+to pool B while ``enable`` is set, and also while ``enable`` is clear and a
+class is still spilling or waiting for its join, so this holds in both states.
+
+The refill guarantee that a class claims when its ring starts to fill takes
+only cells beyond ``RESERVE_CELLS`` and 10 more in the spill unit's view (the
 one-beat frames and join cells admission can send in the window when it finds
-more room than the floor), so it leaves the floor to the claims above and
-needs no room of its own. Pool B's free cells
-less every reservation, the unused guarantees included, are zero or more on
-every cycle.
+more room than the floor). It therefore leaves the floor to the claims above
+and needs no room of its own. Pool B's free cells less every reservation, the
+unused guarantees included, are zero or more on every cycle.
 
 Address blocks
 --------------
