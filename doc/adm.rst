@@ -85,7 +85,7 @@ A lossy class never raises XOFF, and ``o_xoff[c]`` is clear while
 ``lossless[c]`` is clear.
 
 Both tests are evaluated for all classes every cycle, from one snapshot of the
-counts: ``o_xoff`` in cycle ``n`` is the rule applied to ``o_use`` and
+counts. ``o_xoff`` in cycle ``n`` is the rule applied to ``o_use`` and
 ``o_total`` of cycle ``n-3`` and to ``o_xoff`` of cycle ``n-1``. An event on a
 port in cycle ``t`` therefore reaches ``o_xoff`` in cycle ``t+6``. This latency
 is part of ``HDRM_EXTRA``. The unit testbench (``make unit-adm``, tests
