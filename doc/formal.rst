@@ -494,10 +494,10 @@ timing invariant.
 About half of each run is spent reading the harness, whose per-cell and
 per-slot loops unroll to a large netlist.
 
-In ``make formal`` conservation stays a bounded check: ``cell_cell_conserve``
-to depth 7 with the RTL's formal checks, ``cell_cell_count`` to depth 8 and
-``cell_handover_conserve`` to depth 8, all far below the reachable
-diameter.
+In ``make formal`` conservation stays a bounded check, with
+``cell_cell_conserve`` to depth 7 with the RTL's formal checks,
+``cell_cell_count`` to depth 8 and ``cell_handover_conserve`` to depth 8, all
+far below the reachable diameter.
 
 No RTL parameter shortens the reachable diameter at this size. The harness
 runs the smallest pool ``gtm_cell`` accepts (``NUM_CELLS`` 32), the number
