@@ -56,11 +56,11 @@ module gtm_cell
   localparam int SCRAP_CNT_W = $clog2(FRAME_CELLS + 1);
   localparam bit HAS_WR1 = (NUM_WRITERS > 1);
 
-  // Frames between EOF and append. Each one is appended at most
-  // QUEUE_DEPTH * (AGE_LIMIT + 1) cycles after its EOF and EOFs are at least
-  // a cycle apart, so 32 entries are enough.
-  // A join entry carries the side run's frame count and its first two
-  // frames, so the reader can fill both free slots in one step.
+  // APPEND FIFO ENTRY
+  // A frame is appended at most QUEUE_DEPTH * (AGE_LIMIT + 1) cycles after its
+  // EOF and EOFs are at least a cycle apart, so 32 entries are enough. A join
+  // entry carries its first two frames, so the reader can fill both free slots
+  // in one step.
   typedef struct packed {
     logic [CLASS_W-1:0]    cls;
     logic                  writer;
@@ -120,7 +120,7 @@ module gtm_cell
   // WRITE STAGE
   logic wr_go;
   logic wr_sel;
-  // The epoch is taken from the writer-0 port, before the writer select
+  // Epoch unused, taken from writer 0 before the select
   /* verilator lint_off UNUSEDSIGNAL */
   gtm_beat_t wr_beat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -473,14 +473,14 @@ module gtm_cell
   assign pend_head = pend_t'(pend_head_bits);
   assign seq_diff[0] = write_seq[0] - pend_head.seq0;
   assign seq_diff[1] = write_seq[1] - pend_head.seq1;
-  assign pend_done   = !seq_diff[0][SEQ_W-1] && !seq_diff[1][SEQ_W-1];
-  assign append    = pend_valid && pend_done;
+  assign pend_done = !seq_diff[0][SEQ_W-1] && !seq_diff[1][SEQ_W-1];
+  assign append = pend_valid && pend_done;
   assign append_list = !pend_head.scrapped && !pend_head.side;
   assign append_frames = pend_head.join_entry ? pend_head.count : CELL_CNT_W'(1);
 
   assign o_class_cells = cells_r;
-  assign o_wr1_append  = wr1_append_r;
-  assign o_free_cells  = free_r;
+  assign o_wr1_append = wr1_append_r;
+  assign o_free_cells = free_r;
   assign o_avail_cells = avail_r;
 
   // ASSERTIONS
@@ -633,15 +633,12 @@ module gtm_cell
     $error("gtm_cell: cell %0d read outside the list of class %0d", rd_issue_cell, rd_issue_class);
 
   if (HAS_WR1) begin : g_join_checks
-    // A join never meets a writer-1 frame or a main writer-0 frame of its
-    // class
     a_join_no_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       join_go |-> !wr1_open_r[join_class] && !wr0_main_class[join_class])
     else $error("gtm_cell: join of class %0d inside a frame on its main tail", join_class);
 
-    // No join of a class while a writer-1 frame of that class has ended and
-    // is not yet appended, read from the append FIFO's own store
+    // Writer-1 frames ended, not yet appended
     localparam int PEND_PTR_W = $clog2(PEND_DEPTH);
     logic join_meets_wr1;
 
@@ -690,7 +687,7 @@ module gtm_cell
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr1_ready && !o_wr1_append.valid);
   end
 
-  // Per-cell shadow state for the read-after-write and side-run checks
+  // Read-after-write and side-run shadow
   gtm_cell_shadow #(
       .NUM_CELLS(NUM_CELLS)
   ) u_shadow (

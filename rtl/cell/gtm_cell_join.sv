@@ -1,4 +1,4 @@
-// Side tails of pool B and the join that hands a side run over to its class list.
+// Side runs of pool B and their join to the class lists.
 module gtm_cell_join
   import gtm_pkg::*;
 #(
@@ -175,7 +175,7 @@ module gtm_cell_join
     end
   end
 
-  // The first two good frames of a side run, for the hop cell and the reader
+  // First two good frames of the run
   always_ff @(posedge i_clk) begin
     if (i_wr_eof && !i_scrapped && !i_wr_sel && i_wr0_side && (run_frames_r[i_wr_class] < 2)) begin
       run_bytes_r[i_wr_class][run_frames_r[i_wr_class][0]] <= i_frame_bytes;
@@ -203,7 +203,6 @@ module gtm_cell_join
 `ifndef SYNTHESIS
 `ifndef FORMAL
   if (HAS_WR1) begin : g_join_checks
-    // The request is one pulse per hand-over
     a_join_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_join & join_pend_r) == '0)
     else $error("gtm_cell: join requested again before it was taken");

@@ -1,4 +1,4 @@
-// Pool reader that follows the class chains at one cell a cycle and releases cells as read.
+// Pool reader that follows the class chains at one cell a cycle.
 module gtm_cell_reader
   import gtm_pkg::*;
 #(
@@ -180,8 +180,7 @@ module gtm_cell_reader
     end
   end
 
-  // Each class's head starts at its reset tail cell, which is cell number
-  // class.
+  // Class c starts at its reset tail, cell c
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -257,7 +256,7 @@ module gtm_cell_reader
       second_valid = next_valid_r[c] || returned[c];
       second_bytes = next_valid_r[c] ? next_bytes_r[c] : fetch_entry.bytes;
 
-      // dequeue
+      // Dequeue
       if (deq_take && (i_deq_class == CLASS_W'(c))) begin
         head_valid_nxt[c] = second_valid;
         head_bytes_nxt[c] = second_bytes;
@@ -270,8 +269,7 @@ module gtm_cell_reader
         next_bytes_nxt[c] = second_bytes;
       end
 
-      // append straight into free slots while the table holds none; a join
-      // can fill both
+      // Direct append while the table is empty
       direct[c]  = i_append && (i_append_class == CLASS_W'(c)) && (stored_r[c] == '0)
                 && (i_append_count != '0) && !(head_valid_nxt[c] && next_valid_nxt[c]);
       direct2[c] = direct[c] && !head_valid_nxt[c] && (i_append_count > CELL_CNT_W'(1));
@@ -310,7 +308,7 @@ module gtm_cell_reader
     end
   end
 
-  // The first frame of each class starts at its reset tail, cell number class
+  // Class c starts at its reset tail, cell c
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r  <= '0;
@@ -333,7 +331,7 @@ module gtm_cell_reader
     end
   end
 
-  // Lengths of empty slots are never used
+  // No reset, lengths of empty slots are unused
   always_ff @(posedge i_clk) begin
     head_bytes_r <= head_bytes_nxt;
     next_bytes_r <= next_bytes_nxt;
@@ -384,23 +382,31 @@ module gtm_cell_reader
     i_deq_valid && !o_deq_ready |=> i_deq_valid && $stable(
       i_deq_class
   ));
+
   a_issue_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> i_rd_en && !i_bank_block[read_cell[0]]);
+
   a_beat_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ##2 (o_rd_valid || rd2_hop_r));
+
   a_hop_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd1_valid_r && hop_cell |-> !link_eof && (rd1_sof_r || hop_sof_r))
   else $error("gtm_cell_reader: hop cell not at the start of a frame");
+
   a_cmd_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid == (cmd_count != '0));
+
   a_known_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !$isunknown(read_cell));
+
   a_deq_head_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_take |-> head_valid_r[i_deq_class]);
+
   a_known_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> !$isunknown(fetch_addr));
+
   a_known_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid_r[i_deq_class] |-> !$isunknown(
@@ -410,16 +416,17 @@ module gtm_cell_reader
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_list_checks
     a_slots_packed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r[c] |-> head_valid_r[c]);
+
     a_return_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       returned[c] |-> head_valid_r[c] && !next_valid_r[c]);
+
     a_table_behind_slots :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stored_r[c] != '0) |-> (32'(head_valid_r[c]) + 32'(next_valid_r[c]) + 32'(returned[c]) == 2));
   end
 
-  // Lengths presented at each dequeue, in read order. Every frame read must
-  // have the length its class showed on o_head_bytes when it was dequeued.
+  // Read lengths against those shown at dequeue
   logic [LEN_W-1:0] deq_bytes_q[$];
   logic [LEN_W-1:0] read_bytes_r;
   logic [LEN_W-1:0] read_bytes;

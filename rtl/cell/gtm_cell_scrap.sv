@@ -1,4 +1,4 @@
-// Record of the cells taken by the open ingress frame, released one a cycle if it ends in error.
+// Cells of the open ingress frame, released one a cycle if it ends in error.
 module gtm_cell_scrap #(
     parameter int DEPTH = 144,  // cells in the longest frame
     parameter int IDX_W = 12,
@@ -78,7 +78,7 @@ module gtm_cell_scrap #(
     end
   end
 
-  // Storage is not reset: an entry is read only after it was written.
+  // No reset, an entry is read only after it is written
   always_ff @(posedge i_clk) begin
     if (i_take && !keep) begin
       mem_r[wr_ptr_r] <= i_take_cell;

@@ -1,4 +1,4 @@
-// Pool write port with the two writers, the class tails, the cell counts and the free-cell reservation.
+// Pool write port with its class tails, cell counts and free-cell reservation.
 module gtm_cell_write
   import gtm_pkg::*;
 #(
@@ -125,6 +125,8 @@ module gtm_cell_write
   logic wr0_side_r;  // the open frame is in its class's side run
   logic wr0_side_nxt;
   logic wr0_side;
+  logic wr0_new_side;
+  logic [IDX_W-1:0] wr0_sof_cell;
 
   // WRITER 1 STATE, ONE SET PER CLASS
   logic [NUM_CLASSES-1:0] wr1_open_r;
@@ -150,6 +152,7 @@ module gtm_cell_write
   logic scrapped;
   logic main_eof;
   logic [LEN_W-1:0] frame_bytes;
+  logic [LEN_W-1:0] bytes_before;
   logic [IDX_W-1:0] frame_first;
   logic [IDX_W-1:0] table_first;
 
@@ -205,10 +208,10 @@ module gtm_cell_write
   // cell. Writer 1 keeps the next cell of every class because the unpacker
   // can move to another class at any beat. A join writes the link word of
   // the main tail (the hop cell) and takes a cell for the new side tail.
-  assign wr0_side   = HAS_WR1 && (i_wr0_beat.sof ? (i_wr0_beat.epoch != i_epoch[i_wr0_beat.cls])
-                                                 : wr0_side_r);
-  assign wr0_cell   = i_wr0_beat.sof ? (wr0_side ? i_stail[i_wr0_beat.cls] : wtail_r[i_wr0_beat.cls])
-                                     : wr0_next_r;
+  assign wr0_new_side = i_wr0_beat.epoch != i_epoch[i_wr0_beat.cls];
+  assign wr0_side = HAS_WR1 && (i_wr0_beat.sof ? wr0_new_side : wr0_side_r);
+  assign wr0_sof_cell = wr0_side ? i_stail[i_wr0_beat.cls] : wtail_r[i_wr0_beat.cls];
+  assign wr0_cell = i_wr0_beat.sof ? wr0_sof_cell : wr0_next_r;
   assign wr1_cell = i_wr1_beat.sof ? wtail_r[i_wr1_beat.cls] : wr1_next_r[i_wr1_beat.cls];
   assign wr_cell = wr_sel ? wr1_cell : wr0_cell;
   assign push_go = wr_go || (i_join_go && i_join_hop);
@@ -230,9 +233,9 @@ module gtm_cell_write
   // WRITER STATE
   // A writer-1 frame has no first-cell register. It starts in its class
   // tail, which cannot move before the frame's own EOF.
-  assign frame_bytes = (wr_beat.sof ? '0 : (wr_sel ? wr1_bytes_r[i_wr1_beat.cls] : wr0_bytes_r))
-                     + LEN_W'(wr_beat.nbytes) + 1'b1;
-  assign frame_first = wr_sel ? wtail_r[i_wr1_beat.cls] : (wr_beat.sof ? wr_cell : wr0_first_r);
+  assign bytes_before = wr_sel ? wr1_bytes_r[i_wr1_beat.cls] : wr0_bytes_r;
+  assign frame_bytes  = (wr_beat.sof ? '0 : bytes_before) + LEN_W'(wr_beat.nbytes) + 1'b1;
+  assign frame_first  = wr_sel ? wtail_r[i_wr1_beat.cls] : (wr_beat.sof ? wr_cell : wr0_first_r);
 
   always_comb begin
     wr0_next_nxt  = wr0_next_r;
@@ -256,8 +259,7 @@ module gtm_cell_write
       wtail_nxt[wr_beat.cls] = alloc_cell;
     end
 
-    // The side tail becomes the main tail and an open side frame of the
-    // class goes on as a main frame
+    // Join, side tail becomes the main tail
     if (i_join_go && i_join_hop) begin
       wtail_nxt[i_join_class] = i_stail[i_join_class];
       if (wr0_open_r && (wr0_class_r == i_join_class)) begin
@@ -292,7 +294,7 @@ module gtm_cell_write
     end
   end
 
-  // Frame lengths and first cells are only read inside a frame
+  // No reset, read only inside a frame
   always_ff @(posedge i_clk) begin
     if (wr_go && !wr_sel) begin
       wr0_bytes_r <= frame_bytes;
@@ -401,7 +403,7 @@ module gtm_cell_write
   assign free_nxt = free_r - CELL_CNT_W'(push_go) + CELL_CNT_W'(i_rd_rel_valid)
                   + CELL_CNT_W'(i_scrap_rel_valid);
 
-  // One cell per class from its first side SOF to its join, for the join
+  // Join cell, reserved from the first side SOF
   always_comb begin
     side_started_nxt = side_started_r;
     if (wr_go && !wr_sel && wr_beat.sof && wr0_side) begin
