@@ -47,7 +47,7 @@ module gtm_adm
 
   localparam int CHARGE_W = LEN_W + 1;
   localparam int BEAT_CNT_W = LEN_W - NBYTES_W;
-  // Pool writes that i_pool_avail may not show yet, see the room test below
+  // Pool writes that i_pool_avail may not show yet
   localparam int AVAIL_WIN = AVAIL_LAT + 2;
   localparam int WIN_CNT_W = $clog2(2 * AVAIL_WIN + 1);
   localparam int ROOM_W = AVAIL_W + 1;
@@ -132,6 +132,7 @@ module gtm_adm
   logic      [NUM_CLASSES-1:0] hand;
   logic      [NUM_CLASSES-1:0] raised_r;  // entry level raised after a hand-over
   logic      [NUM_CLASSES-1:0] raised_nxt;
+  logic      [NUM_CLASSES-1:0] rearm;
   logic      [NUM_CLASSES-1:0] class_entry;
   logic                        hand_ok;
   logic                        set_fires;
@@ -264,8 +265,8 @@ module gtm_adm
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_entry[c] = raised_r[c] ? class_over_r[c] : class_full_r[c];
-      raised_nxt[c] = DEEP && (hand[c] || (raised_r[c] && !spill_set[c]
-                    && !(class_low_r[c] && (pool_epoch_r[c] == epoch_r[c]))));
+      rearm[c] = class_low_r[c] && (pool_epoch_r[c] == epoch_r[c]);
+      raised_nxt[c] = DEEP && (hand[c] || (raised_r[c] && !spill_set[c] && !rearm[c]));
     end
   end
 
@@ -332,7 +333,7 @@ module gtm_adm
       end
     end
 
-    // A return above the charge sent is a spill-unit error; hold at zero
+    // Hold at zero on a return above the charge sent, a spill-unit error
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ring_r <= '0;
@@ -452,6 +453,9 @@ module gtm_adm
   logic                deq_valid_r;
   logic [ CLASS_W-1:0] deq_class_r;
   logic [CHARGE_W-1:0] deq_charge_r;
+  logic [CHARGE_W-1:0] deq_cells;
+
+  assign deq_cells = (CHARGE_W'(i_deq.bytes) + CHARGE_W'(BEAT_BYTES - 1)) >> NBYTES_W;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,7 +474,7 @@ module gtm_adm
       if (DEEP) begin
         deq_charge_r <= CHARGE_W'(record_bytes(i_deq.bytes));
       end else begin
-        deq_charge_r <= CHARGE_W'((CHARGE_W'(i_deq.bytes) + CHARGE_W'(BEAT_BYTES - 1)) >> NBYTES_W);
+        deq_charge_r <= deq_cells;
       end
     end
   end
@@ -539,9 +543,11 @@ module gtm_adm
   a_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pool_valid && o_spill_valid))
   else $error("gtm_adm: beat sent to the pool and the staging");
+
   a_no_sof_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sof |-> !frame_open_r)
   else $error("gtm_adm: SOF inside an open frame");
+
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -550,14 +556,17 @@ module gtm_adm
   ) |-> (o_pool_valid && o_pool_beat.sof) == pool_sof_dd &&
       (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
   else $error("gtm_adm: frame start not forwarded at the fixed latency");
+
   a_pool_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_sof && (target == TGT_POOL) && (i_spill_cfg.enable || spill_live) |-> !pool_low_r)
   else $error("gtm_adm: frame sent to pool B below its reserve while the spill unit claims cells");
+
   a_lossy_admit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_sof && !i_cfg.lossless[in_class] && fwd |-> !over[in_class])
   else $error("gtm_adm: lossy frame admitted above its threshold");
+
   a_pool_beat_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pool_valid |-> !$isunknown(
       o_pool_beat.cls
@@ -565,12 +574,14 @@ module gtm_adm
       o_pool_beat.eof
   ))
   else $error("gtm_adm: unknown pool beat control");
+
   a_beat_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pool_valid || o_spill_valid |-> !$isunknown(
       s2_beat_r.epoch
   ))
   else $error("gtm_adm: unknown beat epoch");
+
   if (!DEEP) begin : g_shallow_assert
     a_shallow_no_spill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -596,16 +607,19 @@ module gtm_adm
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !spill_r[c] && spill_nxt[c] |-> spill_sof[c])
     else $error("gtm_adm: spill bit %0d set without a SOF", c);
+
     a_spill_fall :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       spill_r[c] && !spill_nxt[c]
       |-> hand[c] || (ring_zero[c] && !spill_open[c] && !spill_pend[c]))
     else $error("gtm_adm: spill bit %0d cleared with ring charge or a frame open", c);
+
     a_epoch_by_hand :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       epoch_nxt[c] != epoch_r[c] |-> hand[c] && spill_r[c] && caught_r[c]
                                    && (pool_epoch_r[c] == epoch_r[c]))
     else $error("gtm_adm: epoch of class %0d toggled without a hand-over", c);
+
     a_hand_to_pool :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hand[c] |-> target == TGT_POOL && !spill_nxt[c])
@@ -613,10 +627,12 @@ module gtm_adm
 
     c_hand_over :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) hand[c]);
+
     a_spill_no_pool :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_sof && (in_class == CLASS_W'(c)) && spill_r[c] |-> target != TGT_POOL || hand[c])
     else $error("gtm_adm: frame of spilling class %0d sent to the pool", c);
+
     a_mode_before_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spill_valid && o_spill_beat.sof && (o_spill_beat.cls == CLASS_W'(c))
@@ -624,23 +640,25 @@ module gtm_adm
         o_spill_mode[c]
     ))
     else $error("gtm_adm: spill bit %0d not shown before its first beat", c);
+
     a_mode_with_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spill_valid && (o_spill_beat.cls == CLASS_W'(c)) |-> o_spill_mode[c] || $past(
         o_spill_mode[c]
     ))
     else $error("gtm_adm: spill bit %0d low with a beat at the staging", c);
+
     a_ring_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !ring_under[c])
     else $error("gtm_adm: ring charge of class %0d returned twice", c);
 
-    // A raised level belongs to a class out of spill mode
     a_raised_not_spilling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) raised_r[c] |-> !spill_r[c])
     else $error("gtm_adm: class %0d spilling with its entry level raised", c);
 
     c_raised_entry :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) raised_r[c] && spill_set[c]);
+
     c_raised_rearm :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
       raised_r[c] && !raised_nxt[c] && !spill_set[c]);

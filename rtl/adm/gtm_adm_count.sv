@@ -116,9 +116,11 @@ module gtm_adm_count
   a_use_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) use_under == '0)
   else $error("gtm_adm_count: class use credited below zero");
+
   a_total_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !total_under)
   else $error("gtm_adm_count: total use credited below zero");
+
   a_total_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !total_under |-> !total_sum[BYTE_CNT_W])
   else $error("gtm_adm_count: total use above the counter range");

@@ -116,14 +116,17 @@ module gtm_adm_eval
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       full_d_r && i_lossless[c] |-> xoff_nxt[c])
     else $error("gtm_adm_eval: shared pool full but class %0d stays XON", c);
+
     a_over_xoff :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       over[c] && i_lossless[c] |-> xoff_nxt[c])
     else $error("gtm_adm_eval: class %0d at its threshold stays XON", c);
+
     a_xon_below :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       xoff_r[c] && !xoff_nxt[c] && i_lossless[c] |-> under[c] && below_d_r)
     else $error("gtm_adm_eval: class %0d XON above the XON level", c);
+
     a_lossy_xon :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_lossless[c] |=> !xoff_r[c])
     else $error("gtm_adm_eval: XOFF on lossy class %0d", c);
