@@ -1,4 +1,4 @@
-// One pool bank: data and link RAMs with reads first and writes posted through a queue.
+// One pool bank, with data and link RAMs and writes posted through a queue.
 module gtm_cell_bank
   import gtm_pkg::*;
 #(

@@ -618,9 +618,11 @@ module gtm_spill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !clk_en |-> !o_pb_valid && !o_hbm_awvalid && !o_hbm_wvalid && !o_hbm_arvalid)
   else $error("gtm_spill: interface active with the clock gated");
+
   a_write_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hbm_awvalid |-> o_hbm_awaddr[7:0] == '0);
+
   a_bid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hbm_bvalid |-> i_hbm_bid == '0);
 

@@ -1,4 +1,4 @@
-// Spill exit by hand-over: caught-up flags, read limits and the join request.
+// Spill exit by hand-over, with the caught-up flags, read limits and join request.
 module gtm_spill_hand
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -140,10 +140,12 @@ module gtm_spill_hand
     a_join_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pb_join[c] |=> !o_pb_join[c])
     else $error("gtm_spill: join request of class %0d longer than one cycle", c);
+
     a_join_epoch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pb_join[c] |-> own_epoch_r[c] == i_adm_epoch[c] && own_epoch_r[c] != i_pb_epoch[c])
     else $error("gtm_spill: join of class %0d requested without a hand-over", c);
+
     a_one_handover :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       own_epoch_r[c] == i_adm_epoch[c] || own_epoch_r[c] == i_pb_epoch[c])

@@ -1,4 +1,4 @@
-// Spill packer: frame dispatch, record packing into per-class blocks, flushes.
+// Spill packer that packs frames as records into per-class ring blocks.
 module gtm_spill_pack
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -606,24 +606,31 @@ module gtm_spill_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctx_valid_r && ctx_act_r == ACT_PACK && !full_r[cls] |-> {r, o} != '0)
   else $error("gtm_spill_pack: block header lane used for records");
+
   a_seg_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pack_go |-> cur_seg_r[cls])
   else $error("gtm_spill_pack: packing without a segment");
+
   a_emit_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_emit_valid |-> i_emit_ready);
+
   a_one_emit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_emit_valid |-> !emit_busy_r[o_emit.cls]);
+
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_take |-> i_seg_valid);
+
   a_drain_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drain_valid && o_drain_beat.sof |-> ctx_epoch_r == i_pb_epoch[ctx_cls_r])
   else $error("gtm_spill_pack: drain-through frame outside the epoch of its class list");
+
   a_bnd_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pack_go && (ctx_idx_r == '0) && bnd_valid_r[cls] |-> ctx_epoch_r == bnd_epoch_r[cls])
   else $error("gtm_spill_pack: a third epoch behind the boundary of class %0d", cls);
+
   a_segleft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dispatch && dispatch_act == ACT_PACK && !need_seg

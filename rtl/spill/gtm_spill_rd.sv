@@ -1,4 +1,4 @@
-// Spill refill engine: read issue per class and pool B reservations.
+// Spill refill engine that issues ring reads and reserves pool B cells.
 module gtm_spill_rd
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -192,7 +192,7 @@ module gtm_spill_rd
   logic [        2:0] cool_r;
   logic               issue;
   logic               ar_push_ready;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [        1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -409,7 +409,7 @@ module gtm_spill_rd
 
   // RESERVATION TOTAL
   // The sum is registered in two steps, so o_pb_resv trails events by two
-  // cycles; AVAIL_SLACK covers it.
+  // cycles, which AVAIL_SLACK covers.
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] held_r;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] resv_copy_r;
   logic [    AVAIL_W+3:0]              total;
@@ -460,26 +460,33 @@ module gtm_spill_rd
   ) && $stable(
       o_araddr
   ));
+
   a_issue_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_tag_valid);
+
   a_issue_same_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_r |-> i_tag_valid && i_tag == issue_tag_r)
   else $error("gtm_spill_rd: tracker offered another tag before the issue");
+
   a_issue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> ar_push_ready);
+
   a_issue_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> has_data[pick] && rseg_ok_r[pick])
   else $error("gtm_spill_rd: read issued on a stale class condition");
+
   a_no_read_past_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (i_commit[pick].blk != rpos_r[pick].blk) || (i_commit[pick].lane > rpos_r[pick].lane))
   else $error("gtm_spill_rd: read past the committed pointer");
+
   a_resv_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !resv_now[0][AVAIL_W-1] && !resv_now[NUM_CLASSES-1][AVAIL_W-1])
   else $error("gtm_spill_rd: negative reservation");
+
   a_out_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tag_done |-> out_r[i_tag_done_cls] != '0);

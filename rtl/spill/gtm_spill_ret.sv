@@ -30,7 +30,7 @@ module gtm_spill_ret
   logic                     seg_ret_valid;
   logic [CLASS_W+LEN_W-1:0] seg_ret_data;
   logic                     seg_ret_pop;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [              2:0] seg_ret_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -38,7 +38,7 @@ module gtm_spill_ret
   logic [ CLASS_W+LANE_W:0] skip_ret_data;
   logic                     skip_ret_pop;
   logic                     skip_ret_ready;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [              2:0] skip_ret_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -58,7 +58,7 @@ module gtm_spill_seg
   logic                 rel_valid;
   logic [SEG_IDX_W-1:0] rel_seg;
   logic                 rel_ready;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [          2:0] rel_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +139,7 @@ module gtm_spill_seg
   logic [2*SEG_IDX_W-1:0] link_data;
   logic                   link_ready;
   logic                   look_go;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [            1:0] link_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,17 +261,23 @@ module gtm_spill_seg
 `ifndef SYNTHESIS
   a_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ready_valid_r);
+
   a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> rel_ready);
+
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_consumed_valid && i_passed_valid && i_passed_cls == i_consumed_cls |-> i_consumed_seg == i_passed_seg);
+
   a_link_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_valid |-> link_ready);
+
   a_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SEG_CNT_W'(SEGS));
+
   a_list_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stored <= SEG_CNT_W'(SEGS));
+
   a_high_in_area :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r <= i_seg_count)
   else $error("gtm_spill_seg: a segment in use lies outside the ring area");

@@ -1,4 +1,4 @@
-// Spill staging: store-and-forward FIFO of whole frames in a double-width RAM.
+// Spill staging FIFO that holds whole frames in a double-width RAM.
 module gtm_spill_stage
   import gtm_pkg::*;
 #(
@@ -258,20 +258,25 @@ module gtm_spill_stage
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (used_words != PTR_W'(WORDS)))
   else $error("gtm_spill_stage: staging overflow");
+
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) good_eof |-> desc_push_ready)
   else $error("gtm_spill_stage: descriptor overflow");
+
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pending_r |-> out_push_ready);
+
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
       o_beat_data
   ));
+
   a_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_in_valid |-> (i_in_beat.sof == (frame_bytes_r == '0)))
   else $error("gtm_spill_stage: sof out of place");
+
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);
 `endif

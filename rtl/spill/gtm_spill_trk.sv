@@ -1,4 +1,4 @@
-// Spill read tracker: tags, landing buffer and per-class release order.
+// Spill read tracker that lands read bursts and releases them in order per class.
 module gtm_spill_trk
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -55,7 +55,7 @@ module gtm_spill_trk
   logic                 recycle_push;
   logic [ HBM_ID_W-1:0] recycle_tag;
   logic                 recycle_ready;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TAG_CNT_W-1:0] recycled_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -307,7 +307,7 @@ module gtm_spill_trk
   assign recycle_tag  = head_r[i_done_cls];
 
   // LANDING BUFFER
-  // Incoming beats win a bank; a load reads each bank in a cycle it is free.
+  // Incoming beats win a bank. A load reads each bank in a cycle it is free.
   logic           [       ROWS-1:0]             bank_we;
   logic           [       ROWS-1:0]             bank_re;
   logic           [       ROWS-1:0]             bank_en;
@@ -393,17 +393,22 @@ module gtm_spill_trk
   a_rid_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> !complete_r[land_tag_r])
   else $error("gtm_spill_trk: read data for a tag that is not outstanding");
+
   a_rlast_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     land_r |-> (land_last_r == (beat_r[land_tag_r] == 2'd3)))
   else $error("gtm_spill_trk: burst is not four beats");
+
   a_issue_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_tag_valid);
+
   a_load_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load |-> (i_load_second ? o_second_ok[i_load_cls] : o_head_ready[i_load_cls]) && !loading_r);
+
   a_done_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> count_r[i_done_cls] != '0);
+
   a_recycle_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recycle_push |-> recycle_ready);
 
@@ -412,9 +417,11 @@ module gtm_spill_trk
     a_second_link :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(1) |-> second_r[c] == next_r[head_r[c]]);
+
     a_third_link :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(2) |-> third_r[c] == next_r[second_r[c]]);
+
     a_head_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] != '0 |-> head_slot_r[c].complete == complete_r[head_r[c]]
@@ -422,6 +429,7 @@ module gtm_spill_trk
                            && head_slot_r[c].info == info_r[head_r[c]]
                            && (!head_slot_r[c].complete
                                || head_slot_r[c].hdr_ok == hdr_ok_r[head_r[c]]));
+
     a_second_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[c] > TAG_CNT_W'(1) |-> second_slot_r[c].complete == complete_r[second_r[c]]

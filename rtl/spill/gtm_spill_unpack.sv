@@ -1,4 +1,4 @@
-// Spill unpacker: record parsing per class and cell assembly for pool B writer 1.
+// Spill unpacker that parses ring records into cells for pool B writer 1.
 module gtm_spill_unpack
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -256,14 +256,16 @@ module gtm_spill_unpack
   logic take_blind;
   logic lose;
   logic blind_eff;
-  logic [LANE_W:0] q;
-  logic [LANE_W:0] q_start;  // first known start after the header lane
-  logic q_start_found;
+  logic [LANE_W:0] body_lane;
+  logic [LANE_W:0] body_end;  // first known start after the header lane
+  logic body_end_found;
   logic [REC_LANES_W-1:0] rem_eff;
   logic [LEN_W-1:0] left_eff;
   logic err_eff;
   logic [LANE_W:0] limit;
-  logic [3:0] n;
+  logic [3:0] take_lanes;
+  logic [3:0] fill_end;
+  logic cell_fills;
   logic [ROW_LANES-1:0][LANE_BITS-1:0] lanes;
   logic [DATA_W-1:0] cell_new;
   logic emit;
@@ -283,16 +285,16 @@ module gtm_spill_unpack
   assign at_start = starts[{1'b0, p_lane}];
 
   // Next known start after the current lane
-  logic [LANE_W:0] s1;
-  logic            s1_found;
+  logic [LANE_W:0] next_start;
+  logic            next_start_found;
 
   always_comb begin
-    s1       = info.stop;
-    s1_found = 1'b0;
+    next_start       = info.stop;
+    next_start_found = 1'b0;
     for (int i = LANES - 1; i >= 1; i--) begin
       if (starts[i] && ((LANE_W + 1)'(i) > p_r) && ((LANE_W + 1)'(i) < info.stop)) begin
-        s1       = (LANE_W + 1)'(i);
-        s1_found = 1'b1;
+        next_start       = (LANE_W + 1)'(i);
+        next_start_found = 1'b1;
       end
     end
   end
@@ -307,26 +309,29 @@ module gtm_spill_unpack
   assign blind_eff = blind_r[cls] || take_blind;
 
   // A blind record ends at the next known start after its header lane
-  assign q_start = (take_hdr || take_blind) ? s1 : p_start;
-  assign q_start_found = (take_hdr || take_blind) ? s1_found : p_start_found;
+  assign body_end = (take_hdr || take_blind) ? next_start : p_start;
+  assign body_end_found = (take_hdr || take_blind) ? next_start_found : p_start_found;
 
   always_comb begin
-    q        = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
-    rem_eff  = take_hdr ? lane_pay[p_lane] : rem_r[cls];
-    left_eff = take_hdr ? rec_len : left_r[cls];
-    err_eff  = take_hdr ? lane_err[p_lane] : (err_r[cls] || take_blind);
-    limit    = blind_eff ? q_start - q : info.stop - q;
-    n        = 4'd8 - 4'(fill_r[cls]);
-    if (!blind_eff && ({1'b0, rem_eff} < 12'(n))) begin
-      n = 4'(rem_eff);
+    body_lane  = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
+    rem_eff    = take_hdr ? lane_pay[p_lane] : rem_r[cls];
+    left_eff   = take_hdr ? rec_len : left_r[cls];
+    err_eff    = take_hdr ? lane_err[p_lane] : (err_r[cls] || take_blind);
+    limit      = blind_eff ? body_end - body_lane : info.stop - body_lane;
+    take_lanes = 4'd8 - 4'(fill_r[cls]);
+    if (!blind_eff && ({1'b0, rem_eff} < 12'(take_lanes))) begin
+      take_lanes = 4'(rem_eff);
     end
-    if (limit < (LANE_W + 1)'(n)) begin
-      n = 4'(limit);
+    if (limit < (LANE_W + 1)'(take_lanes)) begin
+      take_lanes = 4'(limit);
     end
     if (lost_r[cls] || lose) begin
-      n = '0;
+      take_lanes = '0;
     end
   end
+
+  assign fill_end   = 4'(fill_r[cls]) + take_lanes;
+  assign cell_fills = (fill_end == 4'd8);
 
   // Lanes are rotated from registers, one lane further when a header is
   // taken. The rotation is a log shifter, of which only the lanes used are kept.
@@ -348,17 +353,17 @@ module gtm_spill_unpack
     for (int k = 0; k < ROW_LANES; k++) begin
       lanes[k] = (take_hdr || take_blind) ? rotated[k+1] : rotated[k];
       cell_new[k*LANE_BITS+:LANE_BITS] =
-          ((4'(k) >= 4'(fill_r[cls])) && (4'(k) < 4'(fill_r[cls]) + n))
+          ((4'(k) >= 4'(fill_r[cls])) && (4'(k) < 4'(fill_r[cls]) + take_lanes))
           ? lanes[k] : cell_r[cls][k*LANE_BITS+:LANE_BITS];
     end
   end
 
   always_comb begin
     if (blind_eff) begin
-      eof = (q + (LANE_W + 1)'(n) == q_start) && (q_start_found || info.at_commit)
-            && !lost_r[cls] && (4'(fill_r[cls]) + n != 4'd0);
+      eof = (body_lane + (LANE_W + 1)'(take_lanes) == body_end) && (body_end_found || info.at_commit)
+            && !lost_r[cls] && (fill_end != 4'd0);
     end else begin
-      eof = (n != '0) && (rem_eff == REC_LANES_W'(n));
+      eof = (take_lanes != '0) && (rem_eff == REC_LANES_W'(take_lanes));
     end
   end
 
@@ -371,14 +376,14 @@ module gtm_spill_unpack
 
   assign held_emit = held_r[cls] && !lost_r[cls];
   assign held_eof = held_emit && at_start;
-  assign defer     = blind_eff && !eof && (4'(fill_r[cls]) + n == 4'd8)
-                     && (q + (LANE_W + 1)'(n) == info.stop);
-  assign emit = held_emit || (!defer && (eof || ((n != '0) && (4'(fill_r[cls]) + n == 4'd8))));
+  assign defer     = blind_eff && !eof && cell_fills
+                     && (body_lane + (LANE_W + 1)'(take_lanes) == info.stop);
+  assign emit = held_emit || (!defer && (eof || ((take_lanes != '0) && cell_fills)));
   assign step = active_r && (!emit || out_ready);
 
   always_comb begin
     skip_n = '0;
-    p_next = q + (LANE_W + 1)'(n);
+    p_next = body_lane + (LANE_W + 1)'(take_lanes);
     if (held_emit) begin
       p_next = p_r;
     end else if (lost_r[cls]) begin
@@ -399,7 +404,7 @@ module gtm_spill_unpack
     out_beat.sof = take_hdr || take_blind || sof_r[cls];
     out_beat.eof = eof;
     out_beat.cls = cls;
-    out_beat.nbytes = blind_eff ? NBYTES_W'({(4'(fill_r[cls]) + n), 3'b000} - 7'd1)
+    out_beat.nbytes = blind_eff ? NBYTES_W'({fill_end, 3'b000} - 7'd1)
                                 : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
     out_beat.err = eof && (err_eff || bad_r);
     out_beat.data = cell_new;
@@ -476,18 +481,18 @@ module gtm_spill_unpack
         end else if (lose) begin
           lost_r[cls] <= 1'b1;
         end else begin
-          rem_r[cls]   <= blind_eff ? '0 : rem_eff - REC_LANES_W'(n);
+          rem_r[cls]   <= blind_eff ? '0 : rem_eff - REC_LANES_W'(take_lanes);
           blind_r[cls] <= blind_eff && !eof;
           if (take_hdr || take_blind) begin
             sof_r[cls] <= 1'b1;
             len_r[cls] <= take_hdr ? rec_len : '0;
           end
           if (blind_eff) begin
-            len_r[cls] <= (take_blind ? '0 : len_r[cls]) + LEN_W'({n, 3'b000});
+            len_r[cls] <= (take_blind ? '0 : len_r[cls]) + LEN_W'({take_lanes, 3'b000});
           end
-          err_r[cls]  <= err_eff || (bad_r && n != '0);
+          err_r[cls]  <= err_eff || (bad_r && take_lanes != '0);
           left_r[cls] <= left_eff;
-          fill_r[cls] <= fill_r[cls] + 3'(n);
+          fill_r[cls] <= fill_r[cls] + 3'(take_lanes);
           if (emit) begin
             sof_r[cls]  <= 1'b0;
             left_r[cls] <= left_eff - LEN_W'(BEAT_BYTES);
@@ -556,12 +561,12 @@ module gtm_spill_unpack
     o_hbm_err.valid = step && emit && out_beat.eof && out_beat.err;
     o_hbm_err.cls = cls;
     o_hbm_err.bytes = take_hdr ? rec_len
-                               : (blind_eff ? len_r[cls] + LEN_W'({n, 3'b000}) : len_r[cls]);
+                               : (blind_eff ? len_r[cls] + LEN_W'({take_lanes, 3'b000}) : len_r[cls]);
   end
 
   // OUTPUT QUEUE
   logic                                  out_push_ready;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  OUT_CNT_W-1:0]                out_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -612,26 +617,31 @@ module gtm_spill_unpack
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> o_done_cells <= 4'(BLOCK_CELLS))
   else $error("gtm_spill_unpack: block completed more cells than reserved");
+
   a_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> (p_r >= {1'b0, info.start}) && (p_r < info.stop));
+
   a_blind_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     blind_r[cls] |-> len_r[cls] <= LEN_W'(MAX_FRAME_BYTES + 7))
   else $error("gtm_spill_unpack: record without header runs past a maximum frame");
+
   a_blind_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r && blind_r[cls] && !lost_r[cls] && !held_r[cls] |-> (q_start != q) || (fill_r[cls] != '0))
+    active_r && blind_r[cls] && !lost_r[cls] && !held_r[cls] |-> (body_end != body_lane) || (fill_r[cls] != '0))
   else $error("gtm_spill_unpack: empty record between two known starts");
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_wait_check
     logic [BLK_W-1:0] to_bnd;
     assign to_bnd = i_bnd_blk[c] - i_head_blk[c];
+
     a_wait_before_bnd :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_ready[c] && i_head_bad[c] && !map_known[c] && can_wait[c] && i_bnd_live[c]
       |-> (to_bnd != '0) && !to_bnd[BLK_W-1])
     else $error("gtm_spill_unpack: class %0d bad block waits for a read after the join", c);
   end
+
   a_cell_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(

@@ -1,4 +1,4 @@
-// Spill unpacker checks: block and record headers of a starting burst, and failed-write retirement.
+// Header checks and failed-write retirement of the spill unpacker.
 module gtm_spill_unpack_check
   import gtm_pkg::*;
   import gtm_spill_pkg::*;

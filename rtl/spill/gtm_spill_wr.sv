@@ -1,4 +1,4 @@
-// Spill write engine: block reads, AXI write bursts, commit and failed-write list.
+// Spill write engine that sends packed blocks as AXI write bursts.
 module gtm_spill_wr
   import gtm_pkg::*;
   import gtm_spill_pkg::*;
@@ -57,7 +57,7 @@ module gtm_spill_wr
   logic                  req_valid;
   gtm_spill_emit_t       req;
   logic                  req_pop;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [2:0] req_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,11 +91,11 @@ module gtm_spill_wr
   logic                                aw_push_ready;
   logic                                b_push_ready;
   logic                                start;
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [           1:0] aw_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Fill level of a FIFO sized so that it is never needed
+  // Unused fill level, the FIFO never fills
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [           5:0] b_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -338,14 +338,17 @@ module gtm_spill_wr
 `ifndef SYNTHESIS
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> w_push_ready);
+
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> b_valid)
   else $error("gtm_spill_wr: write response without a write");
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awaddr
   ));
+
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid && !i_wready |=> o_wvalid && $stable(
