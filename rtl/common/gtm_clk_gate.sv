@@ -1,4 +1,4 @@
-// Clock-gate wrapper: glitch-free enable latched while the clock is low.
+// Clock-gate wrapper with the enable latched while the clock is low.
 module gtm_clk_gate (
     input  logic i_clk,
     input  logic i_en,

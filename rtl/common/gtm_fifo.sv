@@ -61,7 +61,7 @@ module gtm_fifo #(
     end
   end
 
-  // Storage is not reset: a word is read only after it was written.
+  // No reset, a word is read only after it is written
   always_ff @(posedge i_clk) begin
     if (push) begin
       mem_r[wr_ptr_r] <= i_push_data;
@@ -75,13 +75,16 @@ module gtm_fifo #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_push_ready)
     else $error("gtm_fifo: push while full");
   end
+
   a_pop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
       o_pop_data
   ));
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+
   a_pop_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> !$isunknown(o_pop_data));
 `endif

@@ -23,7 +23,7 @@ module gtm_ram_rf_asap7 #(
   localparam longint HALO = 400;  // 2 um on each side, as the macro placer keeps
   localparam longint MACRO_OVERHEAD = 5_000_000;  // 500 um2 of pin access and power ring
 
-  // Same cost as the single-port wrapper: outline plus halo plus overhead.
+  // Same cost as in the single-port wrapper (outline, halo and overhead)
   function automatic int pick_macro();
     longint best_cost;
     int     best;

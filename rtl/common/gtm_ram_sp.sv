@@ -1,4 +1,4 @@
-// Single-port RAM wrapper: one read or one write a cycle, read data a cycle later.
+// Single-port RAM wrapper with one read or one write a cycle.
 module gtm_ram_sp #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 64,

@@ -76,9 +76,11 @@ module gtm_pfc_quanta
 `ifndef SYNTHESIS
   a_no_tick_on_rescale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rescale |-> (o_ticks == 2'd0));
+
   a_rescale_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rescale |-> (o_rescale_bits inside {2'd1, 2'd2}));
+
   a_ticks_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ticks != 2'd3);
 `endif

@@ -1,4 +1,4 @@
-// Receive parser of one port: classification, MAC control termination, runts and giants.
+// Receive parser of one port, with classification and MAC control termination.
 module gtm_pfc_rx
   import gtm_pkg::*;
 (
@@ -317,9 +317,11 @@ module gtm_pfc_rx
 `ifndef SYNTHESIS
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
+
   a_keep_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tvalid |-> ((i_tkeep & (i_tkeep + 1'b1)) == '0) && i_tkeep[0]);
+
   a_keep_full_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !i_tlast |-> &i_tkeep);
   logic out_open_r;
@@ -334,13 +336,16 @@ module gtm_pfc_rx
 
   a_out_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_beat.sof == !out_open_r));
+
   a_out_max_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid_r && (kind == KIND_DATA) |-> beat_cnt_r <= BEAT_CNT_W'(LAST_BEAT));
+
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {rx_frame_r.valid, rx_err_r.valid, runt_r.valid, giant_r.valid, mac_ctrl_r.valid, pfc_valid_r}
   ));
+
   a_class_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_nxt && !first |-> out_beat_nxt.cls == class_r);

@@ -116,14 +116,17 @@ module gtm_pfc_timers
   for (genvar p = 0; p < NUM_CLASSES; p++) begin : g_assert
     a_running_matches_timer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r[p] == (timer_r[p] != '0));
+
     a_load_wins :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load[p] |=> timer_r[p] == PAUSE_TIMER_W'($past(
         i_pfc_time[p]
     )));
+
     a_no_load_when_disabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !honour_r[p] |-> !load[p]);
   end
+
   a_pause_needs_timer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (running_r == '0) |-> (o_pause == '0));
 `endif

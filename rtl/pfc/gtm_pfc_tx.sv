@@ -297,6 +297,7 @@ module gtm_pfc_tx
 
   a_tvalid_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_open_r |-> o_tvalid);
+
   a_tx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tvalid && !i_tready |=> o_tvalid && $stable(
@@ -306,13 +307,17 @@ module gtm_pfc_tx
   ) && $stable(
       o_tkeep
   ));
+
   a_pfc_between_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_pfc |-> !in_frame_r && !take_data);
+
   a_pfc_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_pfc |=> !send_pfc [* (PFC_GAP_CYCLES - 1)]);
+
   a_sched_no_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_frame_r |-> i_sched_valid);
+
   a_no_pfc_when_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pfc_tx_en |-> !send_pfc);
 `endif

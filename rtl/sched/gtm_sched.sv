@@ -296,34 +296,45 @@ module gtm_sched
 `ifndef SYNTHESIS
   a_deq_never_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> i_deq_ready);
+
   a_deq_ready_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid |-> i_class_ready[o_deq_class]);
+
   a_deq_not_paused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> !i_pause[o_deq_class]);
+
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> (inflight_r != '0));
+
   a_beat_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> (i_rd_beat.sof == (arrive_bytes_r == '0)));
+
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit |-> (inflight_r != INFLIGHT_W'(INFLIGHT_MAX)));
+
   a_head_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit |-> (i_head_bytes[o_deq_class] != '0)
                && (i_head_bytes[o_deq_class] <= LEN_W'(MAX_FRAME_CELLS * BEAT_BYTES)));
+
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> fifo_push_ready);
+
   a_no_underrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_open_r |-> o_tx_valid);
+
   a_tx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_valid && !i_tx_ready |=> o_tx_valid && $stable(
       o_tx_beat
   ));
+
   a_queue_covers_downstream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r >= downstream_r);
+
   a_frame_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_charge.valid |-> (o_charge.bytes <= LEN_W'(MAX_FRAME_CELLS * BEAT_BYTES)) && (o_charge.bytes != '0));

@@ -1,4 +1,4 @@
-// Class selection: strict priority over deficit round robin, one choice a cycle.
+// Class selection by strict priority over deficit round robin, one choice a cycle.
 module gtm_sched_arb
   import gtm_pkg::*;
 #(
@@ -139,13 +139,16 @@ module gtm_sched_arb
     a_deficit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (deficit_r[c] < DEFICIT_W'(DEFICIT_LIMIT)) && (deficit_r[c] > -DEFICIT_W'(DEFICIT_LIMIT)));
+
     a_replenish_only_in_debt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       replenish && drr_elig[c] |-> deficit_r[c][DEFICIT_W-1]);
   end
+
   a_sel_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_valid_nxt |-> i_eligible[sel_class_nxt]);
+
   a_strict_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_valid_nxt && !i_strict[sel_class_nxt] |-> (strict_elig == '0));
