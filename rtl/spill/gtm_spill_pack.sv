@@ -124,6 +124,8 @@ module gtm_spill_pack
   logic [7:0] head_beats;
   logic head_active;  // the class is being packed right now
   logic drain_ok;
+  logic class_room_ok;
+  logic pool_room_ok;
   logic need_seg;
   logic slot_free;
   logic dispatch;
@@ -140,11 +142,12 @@ module gtm_spill_pack
   // avail test also leaves room for a refill read issued in the same cycle,
   // which it cannot see.
   always_comb begin
+    class_room_ok = ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats}));
+    pool_room_ok = (i_pb_avail >=
+                    $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK + BLOCK_CELLS)));
     drain_ok = i_caught_up[i_head_cls] && !head_active && !dirty_r[i_head_cls]
-               && !emit_busy_r[i_head_cls]
-               && (i_head_epoch == i_pb_epoch[i_head_cls])
-               && ($signed(i_class_room[i_head_cls]) >= $signed({6'd0, head_beats})) &&
-        (i_pb_avail >= $signed(AVAIL_W'(head_beats) + AVAIL_W'(AVAIL_SLACK + BLOCK_CELLS)));
+               && !emit_busy_r[i_head_cls] && (i_head_epoch == i_pb_epoch[i_head_cls])
+               && class_room_ok && pool_room_ok;
     need_seg = !cur_seg_r[i_head_cls] || (SEG_LEFT_W'(head_lanes) > segleft_r[i_head_cls]);
     dispatch_act = ACT_PACK;
     if (drain_ok) begin
@@ -182,9 +185,9 @@ module gtm_spill_pack
 
   // PLACEMENT OF ONE GROUP OF EIGHT LANES
   logic           [  CLASS_W-1:0]                cls;
-  logic           [          2:0]                o;
-  logic           [          1:0]                r;
-  logic           [          3:0]                m;
+  logic           [          2:0]                at_lane;
+  logic           [          1:0]                at_row;
+  logic           [          3:0]                group_lanes;
   logic                                          need_beat;
   logic                                          last_group;
   logic           [ROW_LANES-1:0][LANE_BITS-1:0] group;
@@ -203,20 +206,20 @@ module gtm_spill_pack
   logic           [   LANE_W-1:0]                start_lane;
   logic           [   LANE_W-1:0]                first_incl;
   logic           [    MAP_W-1:0]                map_incl;
-  logic           [          3:0]                o_raw;
+  logic           [          3:0]                next_lane_raw;
   logic                                          fills_row;
   logic                                          write_out;
-  logic           [          2:0]                o_next;
-  logic           [          1:0]                r_next;
+  logic           [          2:0]                next_lane;
+  logic           [          1:0]                next_row;
   logic           [    BLK_W-1:0]                blk_next;
   gtm_spill_pos_t                                pos_next;
 
-  assign cls        = ctx_cls_r;
-  assign o          = lane_r[cls];
-  assign r          = row_r[cls];
-  assign m          = (ctx_left_r >= REC_LANES_W'(ROW_LANES)) ? 4'd8 : 4'(ctx_left_r);
-  assign need_beat  = (ctx_idx_r < ctx_beats_r);
-  assign last_group = (ctx_left_r <= REC_LANES_W'(ROW_LANES));
+  assign cls         = ctx_cls_r;
+  assign at_lane     = lane_r[cls];
+  assign at_row      = row_r[cls];
+  assign group_lanes = (ctx_left_r >= REC_LANES_W'(ROW_LANES)) ? 4'd8 : 4'(ctx_left_r);
+  assign need_beat   = (ctx_idx_r < ctx_beats_r);
+  assign last_group  = (ctx_left_r <= REC_LANES_W'(ROW_LANES));
 
   always_comb begin
     group[0] = carry_r;
@@ -224,18 +227,18 @@ module gtm_spill_pack
       group[k] = i_beat_data[(k-1)*LANE_BITS+:LANE_BITS];
     end
     for (int k = 0; k < ROW_LANES; k++) begin
-      if (4'(k) >= m) begin
+      if (4'(k) >= group_lanes) begin
         group[k] = '0;
       end
     end
   end
 
-  assign window      = {{DATA_W{1'b0}}, group} << (LANE_BITS * o);
-  assign window_mask = 16'({8'd0, 8'hFF >> (4'd8 - m)} << o);
-  assign fill        = 5'(o) + 5'(m);
+  assign window      = {{DATA_W{1'b0}}, group} << (LANE_BITS * at_lane);
+  assign window_mask = 16'({8'd0, 8'hFF >> (4'd8 - group_lanes)} << at_lane);
+  assign fill        = 5'(at_lane) + 5'(group_lanes);
   assign complete    = (fill >= 5'd8);
   assign crosses     = (fill > 5'd8);
-  assign new_blk     = complete && (r == 2'd3);
+  assign new_blk     = complete && (at_row == 2'd3);
   assign upper       = window[DATA_W+:DATA_W];
   assign upper_shift = {upper[DATA_W-LANE_BITS-1:0], {LANE_BITS{1'b0}}};
 
@@ -246,7 +249,7 @@ module gtm_spill_pack
     end
   end
 
-  assign start_lane = {r, o};
+  assign start_lane = {at_row, at_lane};
   always_comb begin
     first_incl = first_r[cls];
     map_incl   = map_r[cls];
@@ -261,16 +264,16 @@ module gtm_spill_pack
   // A group of eight lanes from lane 7 of row 3 also fills row 0 of the next
   // block, because lane 0 is skipped. That row is stored in a write-out cycle.
   always_comb begin
-    o_raw     = complete ? 4'(fill - 5'd8 + 5'(new_blk)) : 4'(fill);
-    fills_row = (o_raw == 4'd8);
-    o_next    = fills_row ? 3'd0 : 3'(o_raw);
-    r_next    = complete ? r + 2'd1 : r;
-    blk_next  = new_blk ? wblk_r[cls] + 1'b1 : wblk_r[cls];
-    pos_next  = '{blk: blk_next, lane: fills_row ? LANE_W'(ROW_LANES) : {r_next, o_next}};
+    next_lane_raw = complete ? 4'(fill - 5'd8 + 5'(new_blk)) : 4'(fill);
+    fills_row     = (next_lane_raw == 4'd8);
+    next_lane     = fills_row ? 3'd0 : 3'(next_lane_raw);
+    next_row      = complete ? at_row + 2'd1 : at_row;
+    blk_next      = new_blk ? wblk_r[cls] + 1'b1 : wblk_r[cls];
+    pos_next      = '{blk: blk_next, lane: fills_row ? LANE_W'(ROW_LANES) : {next_row, next_lane}};
   end
 
   assign row_hazard = (complete || full_r[cls]) && emit_busy_r[cls]
-                      && (rows_read_r[cls] <= {1'b0, r});
+                      && (rows_read_r[cls] <= {1'b0, at_row});
   assign pack_stall = (need_beat && !i_beat_valid) || row_hazard || full_r[cls]
                       || (new_blk && (emit_busy_r[cls] || !i_emit_ready));
   assign pack_go = ctx_valid_r && (ctx_act_r == ACT_PACK) && !pack_stall;
@@ -328,7 +331,7 @@ module gtm_spill_pack
 
   always_comb begin
     bs_we    = 1'b0;
-    bs_waddr = {cls, r};
+    bs_waddr = {cls, at_row};
     bs_wdata = row_data;
     if (flush_now) begin
       bs_we    = 1'b1;
@@ -513,14 +516,14 @@ module gtm_spill_pack
       // Row stored after a group that filled two rows
       if (write_out) begin
         full_r[cls] <= 1'b0;
-        row_r[cls]  <= r + 2'd1;
+        row_r[cls]  <= at_row + 2'd1;
       end
 
       // Group placed
       if (pack_go) begin
         idle_r[cls] <= '0;
-        lane_r[cls] <= o_next;
-        row_r[cls]  <= r_next;
+        lane_r[cls] <= next_lane;
+        row_r[cls]  <= next_row;
         full_r[cls] <= fills_row;
         if (last_group) begin
           end_r[cls] <= pos_next;
@@ -604,7 +607,7 @@ module gtm_spill_pack
 `ifndef SYNTHESIS
   a_lane_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctx_valid_r && ctx_act_r == ACT_PACK && !full_r[cls] |-> {r, o} != '0)
+    ctx_valid_r && ctx_act_r == ACT_PACK && !full_r[cls] |-> {at_row, at_lane} != '0)
   else $error("gtm_spill_pack: block header lane used for records");
 
   a_seg_known :

@@ -21,7 +21,7 @@ package gtm_spill_pkg;
   localparam int CLAIM_MARGIN = 10;  // one-beat frames and join cells admission sends unseen
   localparam int FAIL_ENTRIES = 4;
 
-  // Position in a class's ring: block number and lane 1 to 31
+  // Ring position, block and lane 1 to 31
   typedef struct packed {
     logic [BLK_W-1:0]  blk;
     logic [LANE_W-1:0] lane;
@@ -29,7 +29,7 @@ package gtm_spill_pkg;
 
   localparam gtm_spill_pos_t POS_START = '{blk: '0, lane: LANE_W'(1)};
 
-  // Block handed from the packer to the write engine
+  // Block from packer to write engine
   typedef struct packed {
     logic [CLASS_W-1:0]   cls;
     logic [SEG_IDX_W-1:0] seg;
@@ -66,7 +66,7 @@ package gtm_spill_pkg;
     logic [LEN_W-1:0]   len;    // client bytes
   } gtm_spill_rec_hdr_t;
 
-  // Check code over the header bits below the check field
+  // Header check code
   function automatic logic [16:0] blk_hdr_code(input logic [46:0] b);
     return b[16:0] ^ b[33:17] ^ {4'b0000, b[46:34]} ^ 17'h15A5A;
   endfunction
@@ -84,7 +84,7 @@ package gtm_spill_pkg;
     return h;
   endfunction
 
-  // Good block header: check, ring class and sequence as expected
+  // Good block header
   function automatic logic blk_hdr_ok(input gtm_spill_blk_hdr_t h, input logic [CLASS_W-1:0] cls,
                                       input logic [7:0] seq);
     return (h.check == blk_hdr_code(h[46:0])) && (h.cls == cls) && (h.seq == seq);
@@ -104,7 +104,7 @@ package gtm_spill_pkg;
     return h;
   endfunction
 
-  // Good record header: check, ring class and a client length in range
+  // Good record header
   function automatic logic rec_hdr_ok(input gtm_spill_rec_hdr_t h, input logic [CLASS_W-1:0] cls);
     return (h.check == rec_hdr_code(h[47:0])) && (h.cls == cls) &&
         (h.len >= LEN_W'(MIN_FRAME_BYTES)) && (h.len <= LEN_W'(MAX_FRAME_BYTES));

@@ -72,14 +72,11 @@ module gtm_spill_rd
 
   // ELIGIBILITY
   // A class paused on local TX reads only inside its guarantee and drains
-  // nothing through, because cells it took would sit in pool B for the
-  // whole pause while a class that is not paused may need them.
-  // The class conditions are registered, so they are a cycle old at the
-  // pick. Only the class's own read clears its data or segment condition, and
-  // its use grows through its own reads (drain-through needs its ring caught
-  // up, with nothing to read). The cool-down lets a read reach the registers
-  // before the next pick. The pool B rule is taken as it arrives, because COOL
-  // equals the reservation's delay into it.
+  // nothing through, because its cells would sit in pool B for the whole pause.
+  // The class conditions are a cycle old at the pick. Only the class's own
+  // reads change them (drain-through needs a caught-up ring), and the
+  // cool-down lets a read reach the registers before the next pick. The pool B
+  // rule is taken as it arrives, because COOL equals the reservation's delay.
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] limit_r;
   logic [NUM_CLASSES-1:0][AVAIL_W-1:0] used;
   logic [NUM_CLASSES-1:0] has_data;
