@@ -46,6 +46,7 @@ module gtm_regs
   logic hit;
   logic wr_error;
   gtm_word_t rd_value;
+  logic plain_read;  // register read outside the counter store
 
   // CONFIGURATION
   logic cfg_hit;
@@ -84,7 +85,7 @@ module gtm_regs
   logic hold_hit;
   logic hold_clear;
 
-  // Never counted: l2s admission has no spill path.
+  // Never counted, l2s admission has no spill path
   /* verilator lint_off UNUSEDSIGNAL */
   logic l2s_spilled_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -115,10 +116,11 @@ module gtm_regs
   assign hit         = cfg_hit || glob_hit || cnt_hit;
   assign wr_error    = (cfg_hit && cfg_wr_error);
   assign rd_value    = cfg_hit ? cfg_rd_data : glob_rd_data;
-  assign prdata_nxt  = cnt_rd_valid ? cnt_rd_word : ((rd_en && hit && !cnt_hit) ? rd_value : '0);
+  assign plain_read  = rd_en && hit && !cnt_hit;
+  assign prdata_nxt  = cnt_rd_valid ? cnt_rd_word : (plain_read ? rd_value : '0);
   assign pslverr_nxt = first && (!hit || (i_pwrite && wr_error));
 
-  // Gated so that PREADY is low from the first cycle of reset.
+  // Gated so that PREADY is low from the first cycle of reset
   assign o_pready    = pready_r && i_rst_n;
   assign o_prdata    = prdata_r;
   assign o_pslverr   = pslverr_r;

@@ -1,4 +1,4 @@
-// Counter store: 64-bit counts in one register file, folded from narrow per-counter deltas.
+// Counter store of 64-bit counts in one register file, folded from narrow deltas.
 module gtm_regs_cnt
   import gtm_pkg::*;
   import gtm_regs_pkg::*;

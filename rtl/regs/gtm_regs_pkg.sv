@@ -85,7 +85,7 @@ package gtm_regs_pkg;
   localparam int CNT_READ_LAT = 3;  // request to count in the counter store
   localparam int CNT_READ_WAITS = CNT_READ_LAT + 1;  // PREADY low cycles of a counter read
 
-  // Kinds within a port block, an admission block and the deep block
+  // Kinds within each block
   localparam int KIND_RX_FRAMES = 0;
   localparam int KIND_RX_BYTES = 1;
   localparam int KIND_TX_FRAMES = 2;
@@ -114,7 +114,7 @@ package gtm_regs_pkg;
   localparam int KIND_HBM_RESP = 5;  // class 0 counts write errors, class 1 read errors
   localparam int HBM_RESP_CLASSES = 2;
 
-  // First kind index of each block in the counter RAM
+  // First kind index of each block
   localparam int BASE_LOCAL = 0;
   localparam int BASE_SPAN = BASE_LOCAL + PORT_KINDS;
   localparam int BASE_L2S = BASE_SPAN + PORT_KINDS;
@@ -122,7 +122,7 @@ package gtm_regs_pkg;
   localparam int BASE_DEEP = BASE_S2L + S2L_KINDS;
   localparam int BASE_HBM_RESP = BASE_DEEP + DEEP_KINDS;
 
-  // Kind indexes whose counters add client bytes rather than one
+  // Kinds that count bytes
   localparam logic [CNT_KINDS-1:0] CNT_BYTE_KINDS =
       (CNT_KINDS'(1) << (BASE_LOCAL + KIND_RX_BYTES))
     | (CNT_KINDS'(1) << (BASE_LOCAL + KIND_TX_BYTES))
@@ -133,7 +133,7 @@ package gtm_regs_pkg;
     | (CNT_KINDS'(1) << (BASE_S2L + KIND_SPILL_BYTES))
     | (CNT_KINDS'(1) << (BASE_DEEP + KIND_REFILL_BYTES));
 
-  // Kind indexes whose source can report several classes in one cycle
+  // Kinds with several classes a cycle
   localparam logic [CNT_KINDS-1:0] CNT_MULTI_KINDS =
       (CNT_KINDS'(1) << (BASE_LOCAL + KIND_PFC_RX))
     | (CNT_KINDS'(1) << (BASE_LOCAL + KIND_PFC_TX))
@@ -276,7 +276,7 @@ package gtm_regs_pkg;
     return cfg;
   endfunction
 
-  // Counter slot of an address above the high-word bit, with hit clear where no counter is mapped
+  // Counter slot of an address, hit clear where unmapped
   function automatic cnt_decode_t cnt_decode(input logic [APB_ADDR_W-1:CNT_CLASS_LSB] word_addr);
     cnt_key_t                        key;
     logic     [         CLASS_W-1:0] cls;
@@ -313,7 +313,7 @@ package gtm_regs_pkg;
     return '{hit: hit, slot: {base + CNT_KIND_INDEX_W'(key.kind), cls}};
   endfunction
 
-  // Write data merged into a register under the byte strobes
+  // Write data under the byte strobes
   function automatic gtm_word_t merge_strobe(input gtm_word_t old_value, input gtm_word_t wdata,
                                              input logic [3:0] strb);
     gtm_word_t merged;
