@@ -198,7 +198,7 @@ module gtm_spill_unpack
   logic bad_r;
   logic map_valid_r;
   logic [MAP_W-1:0] map_r;
-  logic [LANE_W:0] p_r;
+  logic [LANE_W:0] lane_r;
   logic [LANE_W-1:0] first_r;
   logic [3:0] cells_r;
   logic [LANE_W:0] skip_r;
@@ -222,8 +222,8 @@ module gtm_spill_unpack
   // A good block names only its first record start. A bad block with a map
   // names all of them. Lane i of the mask is lane i of the block.
   logic [ LANES:0] starts;
-  logic [LANE_W:0] p_start;  // first known start at or after p
-  logic            p_start_found;
+  logic [LANE_W:0] lane_start;  // first known start at or after lane_r
+  logic            lane_start_found;
 
   always_comb begin
     starts = '0;
@@ -234,12 +234,12 @@ module gtm_spill_unpack
     end else if (map_valid_r) begin
       starts[LANES-1:1] = map_r;
     end
-    p_start       = info.stop;
-    p_start_found = 1'b0;
+    lane_start       = info.stop;
+    lane_start_found = 1'b0;
     for (int i = LANES - 1; i >= 1; i--) begin
-      if (starts[i] && ((LANE_W + 1)'(i) >= p_r) && ((LANE_W + 1)'(i) < info.stop)) begin
-        p_start       = (LANE_W + 1)'(i);
-        p_start_found = 1'b1;
+      if (starts[i] && ((LANE_W + 1)'(i) >= lane_r) && ((LANE_W + 1)'(i) < info.stop)) begin
+        lane_start       = (LANE_W + 1)'(i);
+        lane_start_found = 1'b1;
       end
     end
   end
@@ -272,17 +272,17 @@ module gtm_spill_unpack
   logic eof;
   logic out_ready;
   logic step;
-  logic [LANE_W:0] p_next;
-  logic [LANE_W:0] skip_n;
+  logic [LANE_W:0] lane_nxt;
+  logic [LANE_W:0] skip_now;
 
-  logic [LANE_W-1:0] p_lane;
-  logic at_start;  // p is a known record start
+  logic [LANE_W-1:0] cur_lane;
+  logic at_start;  // lane_r is a known record start
 
-  assign p_lane   = p_r[LANE_W-1:0];
-  assign rec_hdr  = burst_r[p_lane*LANE_BITS+:LANE_BITS];
+  assign cur_lane = lane_r[LANE_W-1:0];
+  assign rec_hdr  = burst_r[cur_lane*LANE_BITS+:LANE_BITS];
   assign rec_len  = rec_hdr.len;
-  assign rec_good = lane_good[p_lane];
-  assign at_start = starts[{1'b0, p_lane}];
+  assign rec_good = lane_good[cur_lane];
+  assign at_start = starts[{1'b0, cur_lane}];
 
   // Next known start after the current lane
   logic [LANE_W:0] next_start;
@@ -292,7 +292,7 @@ module gtm_spill_unpack
     next_start       = info.stop;
     next_start_found = 1'b0;
     for (int i = LANES - 1; i >= 1; i--) begin
-      if (starts[i] && ((LANE_W + 1)'(i) > p_r) && ((LANE_W + 1)'(i) < info.stop)) begin
+      if (starts[i] && ((LANE_W + 1)'(i) > lane_r) && ((LANE_W + 1)'(i) < info.stop)) begin
         next_start       = (LANE_W + 1)'(i);
         next_start_found = 1'b1;
       end
@@ -303,20 +303,20 @@ module gtm_spill_unpack
   // known start. Otherwise the record is delimited by the start map alone.
   assign expect_hdr = !lost_r[cls] && !blind_r[cls] && (rem_r[cls] == '0);
   assign take_hdr   = expect_hdr && rec_good
-                      && (!bad_r || (map_valid_r && at_start && lane_fits[p_lane]));
+                      && (!bad_r || (map_valid_r && at_start && lane_fits[cur_lane]));
   assign take_blind = expect_hdr && !take_hdr && bad_r && map_valid_r && at_start;
   assign lose = expect_hdr && !take_hdr && !take_blind;
   assign blind_eff = blind_r[cls] || take_blind;
 
   // A blind record ends at the next known start after its header lane
-  assign body_end = (take_hdr || take_blind) ? next_start : p_start;
-  assign body_end_found = (take_hdr || take_blind) ? next_start_found : p_start_found;
+  assign body_end = (take_hdr || take_blind) ? next_start : lane_start;
+  assign body_end_found = (take_hdr || take_blind) ? next_start_found : lane_start_found;
 
   always_comb begin
-    body_lane  = (take_hdr || take_blind) ? p_r + 1'b1 : p_r;
-    rem_eff    = take_hdr ? lane_pay[p_lane] : rem_r[cls];
+    body_lane  = (take_hdr || take_blind) ? lane_r + 1'b1 : lane_r;
+    rem_eff    = take_hdr ? lane_pay[cur_lane] : rem_r[cls];
     left_eff   = take_hdr ? rec_len : left_r[cls];
-    err_eff    = take_hdr ? lane_err[p_lane] : (err_r[cls] || take_blind);
+    err_eff    = take_hdr ? lane_err[cur_lane] : (err_r[cls] || take_blind);
     limit      = blind_eff ? body_end - body_lane : info.stop - body_lane;
     take_lanes = 4'd8 - 4'(fill_r[cls]);
     if (!blind_eff && ({1'b0, rem_eff} < 12'(take_lanes))) begin
@@ -340,7 +340,7 @@ module gtm_spill_unpack
   logic [ LANES-1:0][LANE_BITS-1:0] rotated_prev;
 
   always_comb begin
-    rotate  = p_lane - LANE_W'(fill_r[cls]);
+    rotate  = cur_lane - LANE_W'(fill_r[cls]);
     rotated = burst_r;
     for (int b = LANE_W - 1; b >= 0; b--) begin
       rotated_prev = rotated;
@@ -382,19 +382,19 @@ module gtm_spill_unpack
   assign step = active_r && (!emit || out_ready);
 
   always_comb begin
-    skip_n = '0;
-    p_next = body_lane + (LANE_W + 1)'(take_lanes);
+    skip_now = '0;
+    lane_nxt = body_lane + (LANE_W + 1)'(take_lanes);
     if (held_emit) begin
-      p_next = p_r;
+      lane_nxt = lane_r;
     end else if (lost_r[cls]) begin
-      skip_n = p_start - p_r;
-      p_next = p_start;
+      skip_now = lane_start - lane_r;
+      lane_nxt = lane_start;
     end else if (lose) begin
-      p_next = p_r;
+      lane_nxt = lane_r;
     end
   end
 
-  assign burst_done = step && (p_next == info.stop);
+  assign burst_done = step && (lane_nxt == info.stop);
 
   // Cell to writer 1
   gtm_beat_t out_beat;
@@ -428,7 +428,7 @@ module gtm_spill_unpack
       active_r    <= 1'b0;
       bad_r       <= 1'b0;
       map_valid_r <= 1'b0;
-      p_r         <= '0;
+      lane_r      <= '0;
       first_r     <= '0;
       cells_r     <= '0;
       skip_r      <= '0;
@@ -457,13 +457,13 @@ module gtm_spill_unpack
         bad_r       <= start_bad;
         map_valid_r <= load_map_valid;
         first_r     <= start_first;
-        p_r         <= {1'b0, new_info.start};
+        lane_r      <= {1'b0, new_info.start};
         cells_r     <= '0;
         skip_r      <= '0;
       end
       if (step) begin
-        p_r     <= p_next;
-        skip_r  <= skip_r + skip_n;
+        lane_r  <= lane_nxt;
+        skip_r  <= skip_r + skip_now;
         cells_r <= cells_r + 4'(emit);
         if (burst_done) begin
           active_r <= 1'b0;
@@ -475,7 +475,7 @@ module gtm_spill_unpack
             blind_r[cls] <= 1'b0;
           end
         end else if (lost_r[cls]) begin
-          if (p_start_found || info.at_commit) begin
+          if (lane_start_found || info.at_commit) begin
             lost_r[cls] <= 1'b0;
           end
         end else if (lose) begin
@@ -530,8 +530,8 @@ module gtm_spill_unpack
   logic [        LEN_W:0]            run_bytes;
   logic                              run_end;
 
-  assign run_bytes = {1'b0, run_bytes_r[cls]} + (LEN_W + 1)'({skip_n, 3'b000});
-  assign run_end   = step && lost_r[cls] && (p_start_found || info.at_commit);
+  assign run_bytes = {1'b0, run_bytes_r[cls]} + (LEN_W + 1)'({skip_now, 3'b000});
+  assign run_end   = step && lost_r[cls] && (lane_start_found || info.at_commit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,9 +552,9 @@ module gtm_spill_unpack
     o_lost.bytes = run_bytes[LEN_W] ? '1 : run_bytes[LEN_W-1:0];
   end
 
-  assign o_skip_valid = burst_done && (skip_r + skip_n != '0);
+  assign o_skip_valid = burst_done && (skip_r + skip_now != '0);
   assign o_skip_cls   = cls;
-  assign o_skip_lanes = skip_r + skip_n;
+  assign o_skip_lanes = skip_r + skip_now;
 
   always_comb begin
     o_hbm_err = '0;
@@ -620,7 +620,7 @@ module gtm_spill_unpack
 
   a_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r |-> (p_r >= {1'b0, info.start}) && (p_r < info.stop));
+    active_r |-> (lane_r >= {1'b0, info.start}) && (lane_r < info.stop));
 
   a_blind_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
