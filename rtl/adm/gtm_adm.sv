@@ -47,7 +47,7 @@ module gtm_adm
 
   localparam int CHARGE_W = LEN_W + 1;
   localparam int BEAT_CNT_W = LEN_W - NBYTES_W;
-  // Pool writes that i_pool_avail may not show yet
+  // Writes not yet in i_pool_avail
   localparam int AVAIL_WIN = AVAIL_LAT + 2;
   localparam int WIN_CNT_W = $clog2(2 * AVAIL_WIN + 1);
   localparam int ROOM_W = AVAIL_W + 1;
@@ -449,7 +449,7 @@ module gtm_adm
     o_evt.spilled.bytes      = evt_bytes_r;
   end
 
-  // Scheduler credit in the unit's own charge
+  // Scheduler credit in charge units
   logic                deq_valid_r;
   logic [ CLASS_W-1:0] deq_class_r;
   logic [CHARGE_W-1:0] deq_charge_r;

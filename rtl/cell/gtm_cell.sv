@@ -560,7 +560,7 @@ module gtm_cell
   end
 
   always_comb begin
-    // ready queues, tails, reads and scrap releases
+    // Ready queues, tails, reads and scrap releases
     place_valid = '0;
     place_cell  = '0;
     for (int k = 0; k < READY_DEPTH; k++) begin

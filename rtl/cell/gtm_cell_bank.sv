@@ -76,16 +76,12 @@ module gtm_cell_bank
   logic   [ ADDR_W-1:0] ram_addr;
 
   // WRITE QUEUE
-  // Eight entries cover the collision pattern with both writers active.
-  // Every class chain alternates banks, so over any window the reads of one
-  // bank exceed half of all reads by at most half a cell per class, and the
-  // same holds for writes. With one read and one write a cycle per pool, a
-  // bank queue therefore grows by at most NUM_CLASSES cells before the bank
-  // has free cycles again. Patterns that break alternation (a chain that
-  // falls back to its own bank when the other has no ready cell) are covered
-  // by o_read_block: when the queue is one short of full, or its head has
-  // waited AGE_LIMIT cycles, the write takes the bank and the read waits a
-  // cycle. The age limit also bounds how long a frame waits to be appended.
+  // Class chains alternate banks, so with one read and one write a cycle a
+  // bank queue grows by at most NUM_CLASSES cells before its bank is free
+  // again, and eight entries are enough. A chain that falls back to its own
+  // bank breaks the alternation, so a queue one short of full, or a head that
+  // has waited AGE_LIMIT cycles, takes the bank from the read for a cycle
+  // (o_read_block). The age limit also bounds the wait before an append.
   assign push_entry = '{
           addr: i_push_addr,
           data: i_push_data,

@@ -151,7 +151,7 @@ module gtm_pfc_rx
     is_pfc  = is_ctrl && (dst_mac == PFC_DST_MAC) && (opcode == OPCODE_PFC);
   end
 
-  // Byte count of the beat from the highest set keep bit
+  // Beat bytes from the highest keep bit
   always_comb begin
     nbytes = '0;
     for (int i = 0; i < KEEP_W; i++) begin
@@ -224,7 +224,7 @@ module gtm_pfc_rx
     end
   end
 
-  // PFC fields are held from the first beat for a frame that ends later
+  // PFC fields held from the first beat
   always_ff @(posedge i_clk) begin
     if (in_valid_r && first) begin
       pfc_enable_r <= hdr_enable;
