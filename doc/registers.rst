@@ -43,9 +43,10 @@ cases:
 - a write to ``SEG_COUNT`` below a segment that the spill unit may still hand
   out or hold, as given in the field notes below;
 - a write that would leave a checked field out of its range, as given in the
-  field tables (``PAUSE_TIME`` below 512, ``REFILL_CELLS`` below 448,
-  ``RESERVE_CELLS`` below 317, an alpha code above 9, ``LOCAL_RATE`` of 3,
-  ``SEG_COUNT`` below 9 or above 1,024).
+  field tables (``QUANTA_STEP`` below 4, ``PAUSE_TIME`` below 512, a
+  ``DRR_QUANTUM`` of 0, ``REFILL_CELLS`` below 448, ``RESERVE_CELLS`` below
+  317, an alpha code above 9, ``LOCAL_RATE`` of 3, ``SEG_COUNT`` below 9 or
+  above 1,024).
 
 ``PRDATA`` is zero for every write, for every transfer that returns
 ``PSLVERR`` and for a read of ``CNT_CLEAR``. An address that is in no table
@@ -193,10 +194,10 @@ Global and interrupt registers
   100 Gb/s. The value 3 is refused.
 - ``quanta_step`` is the number of 1/1024 pause quanta that one core cycle
   lasts at 100 Gb/s. 500 is exact for a 400 MHz clock (2.5 ns over 5.12 ns).
-  Every value from 0 to 2,047 is taken. With 0 no quantum is ever counted, so
-  no received pause and no refresh period runs out. The local port uses the
-  step shifted right by one bit at 50 Gb/s and by two at 25 Gb/s, with the
-  remainder dropped.
+  The local port uses the step shifted right by one bit at 50 Gb/s and by two
+  at 25 Gb/s, with the remainder dropped. Values below 4 are refused, because
+  they give the 25 Gb/s port a step of 0, and then no received pause and no
+  refresh period would ever run out.
 - Writing 1 to ``CNT_CLEAR.all`` clears every counter in the first access
   cycle, as a write to each of them in that cycle would. An event presented
   in that cycle is counted after the clear. A write with ``PSTRB[0]`` low
@@ -384,6 +385,8 @@ and ``PAUSE_TIME`` and ``SRC_MAC`` on the PFC frames it sends.
 - ``strict`` bit ``c`` set makes class ``c`` strict priority on the port's
   transmit side. Other classes share the remaining bandwidth by deficit round
   robin with ``DRR_QUANTUM[c]`` bytes a round.
+- A ``quantum`` of 0 is refused, because a class whose deficit is negative would
+  then never be served again.
 
 Changes of these registers while traffic runs act as follows.
 
@@ -407,8 +410,7 @@ Changes of these registers while traffic runs act as follows.
   next frame starts a period of the new half time.
 - A ``strict`` or ``DRR_QUANTUM`` write keeps every deficit. A frame is charged
   to its class's deficit only if the class is not strict when the frame's
-  last beat is read. A quantum of zero leaves a class unserved for good once
-  its deficit is negative, so software must write a quantum of at least 1.
+  last beat is read.
 
 Admission registers
 -------------------

@@ -15,7 +15,9 @@ ROOT = Path(__file__).resolve().parent.parent
 # Header macros that are not register offsets, fields or resets. Their values
 # are compared with the RTL constant named here.
 LIMITS = {
+    "GTM_QUANTA_STEP_MIN": "QUANTA_STEP_MIN",
     "GTM_PAUSE_TIME_MIN": "PAUSE_TIME_MIN",
+    "GTM_DRR_QUANTUM_MIN": "DRR_QUANTUM_MIN",
     "GTM_REFILL_CELLS_MIN": "REFILL_CELLS_MIN",
     "GTM_RESERVE_CELLS_MIN": "RESERVE_CELLS_MIN",
     "GTM_ALPHA_CODE_MAX": "ALPHA_CODE_MAX",

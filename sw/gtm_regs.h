@@ -22,6 +22,7 @@
 #define GTM_QUANTA_STEP_RESET                   0x000001F4u
 #define GTM_QUANTA_STEP_QUANTA_STEP_SHIFT       0u
 #define GTM_QUANTA_STEP_QUANTA_STEP_MASK        0x7FFu
+#define GTM_QUANTA_STEP_MIN                     4u
 
 #define GTM_IRQ_STATUS                          0x0010u
 #define GTM_IRQ_STATUS_RESET                    0x00000000u
@@ -126,8 +127,9 @@
 #define GTM_SPAN_DRR_QUANTUM_QUANTUM_SHIFT      0u
 #define GTM_SPAN_DRR_QUANTUM_QUANTUM_MASK       0xFFFFu
 
-/* Smallest PAUSE_TIME accepted */
+/* Smallest PAUSE_TIME and DRR_QUANTUM accepted */
 #define GTM_PAUSE_TIME_MIN                      512u
+#define GTM_DRR_QUANTUM_MIN                     1u
 
 /* LOCAL TO SPAN ADMISSION (cells) */
 #define GTM_L2S_LOSSLESS                        0x0300u

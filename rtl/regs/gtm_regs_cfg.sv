@@ -81,7 +81,8 @@ module gtm_regs_cfg
       ADDR_QUANTA_STEP: begin
         current = 32'(cfg_r.quanta_step);
         merged  = merge_strobe(current, i_wdata, i_strb);
-        if (i_wr_en) begin
+        refused = (merged[QUANTA_STEP_W-1:0] < QUANTA_STEP_W'(QUANTA_STEP_MIN));
+        if (i_wr_en && !refused) begin
           cfg_nxt.quanta_step = merged[QUANTA_STEP_W-1:0];
         end
       end
@@ -332,7 +333,8 @@ module gtm_regs_cfg
       [ADDR_SPAN_DRR_QUANTUM:ADDR_SPAN_DRR_QUANTUM+ARRAY_LAST]: begin
         current = 32'(port_cfg[port].drr_quantum[index]);
         merged  = merge_strobe(current, i_wdata, i_strb);
-        if (i_wr_en) begin
+        refused = (merged[QUANTUM_W-1:0] < QUANTUM_W'(DRR_QUANTUM_MIN));
+        if (i_wr_en && !refused) begin
           port_cfg_nxt[port].drr_quantum[index] = merged[QUANTUM_W-1:0];
         end
       end
@@ -379,6 +381,17 @@ module gtm_regs_cfg
     return ok;
   endfunction
 
+  function automatic logic quantum_ok(input logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] quantum);
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (quantum[c] < QUANTUM_W'(DRR_QUANTUM_MIN)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // REGISTERS
   // Fields without a register (l2s span_km and hdrm_extra, s2l headroom, the
   // hbm_base bits below a segment) keep their zero reset value because no
@@ -409,6 +422,7 @@ module gtm_regs_cfg
   property p_checked_fields_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
       (cfg_r.local_rate <= RATE_100G)
+      && (cfg_r.quanta_step >= QUANTA_STEP_W'(QUANTA_STEP_MIN))
       && (cfg_r.local_port.pause_time >= PAUSE_TIME_W'(PAUSE_TIME_MIN))
       && (cfg_r.span_port.pause_time >= PAUSE_TIME_W'(PAUSE_TIME_MIN))
       && (cfg_r.spill.seg_count >= SEG_CNT_W'(SEG_COUNT_MIN))
@@ -416,6 +430,10 @@ module gtm_regs_cfg
       && (cfg_r.spill.reserve_cells >= CELL_CNT_W'(RESERVE_CELLS_MIN))
       && refill_ok(
         cfg_r.spill.refill_cells
+    ) && quantum_ok(
+        cfg_r.local_port.drr_quantum
+    ) && quantum_ok(
+        cfg_r.span_port.drr_quantum
     ) && alpha_ok(
         cfg_r.l2s.alpha
     ) && alpha_ok(

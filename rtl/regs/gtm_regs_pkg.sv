@@ -205,6 +205,8 @@ package gtm_regs_pkg;
   localparam int SEG_SHIFT = $clog2(SEG_BYTES);  // hbm_base is segment aligned
 
   // WRITE LIMITS
+  localparam int QUANTA_STEP_MIN = 4;  // 25 Gb/s shifts the step right by two, which must leave 1
+  localparam int DRR_QUANTUM_MIN = 1;  // a negative deficit must grow back
   localparam int PAUSE_TIME_MIN = 512;
   localparam int REFILL_CELLS_MIN = 448;  // one class refilling alone at line rate, 500 ns reads
   localparam int RESERVE_CELLS_MIN = 317;  // admission and spill claims on one stale pool B count

@@ -143,7 +143,9 @@ module tb_regs;
   typedef enum {
     LIMIT_NONE,
     LIMIT_RATE,
+    LIMIT_QUANTA_STEP,
     LIMIT_PAUSE,
+    LIMIT_QUANTUM,
     LIMIT_ALPHA,
     LIMIT_RESERVE,
     LIMIT_REFILL,
@@ -170,7 +172,7 @@ module tb_regs;
   endfunction
 
   function automatic reg_info_t port_info(input int offset, input word_t mac_lo);
-    if (offset >= 16'h20 && offset < 16'h40) return info(ACC_RW, 32'hFFFF, 9216);
+    if (offset >= 16'h20 && offset < 16'h40) return info(ACC_RW, 32'hFFFF, 9216, LIMIT_QUANTUM);
     case (offset)
       16'h00:  return info(ACC_RW, 32'h7777_7777, 32'h7654_3210);
       16'h04:  return info(ACC_RW, 32'h0307, 32'h0300);
@@ -230,7 +232,7 @@ module tb_regs;
     case (addr)
       A_ID:            return info(ACC_RO, '1, 32'h4754_4D01);
       A_LOCAL_RATE:    return info(ACC_RW, 32'h3, 2, LIMIT_RATE);
-      A_QUANTA_STEP:   return info(ACC_RW, 32'h7FF, 500);
+      A_QUANTA_STEP:   return info(ACC_RW, 32'h7FF, 500, LIMIT_QUANTA_STEP);
       A_IRQ_STATUS:    return info(ACC_W1C, 32'h3F, 0);
       A_IRQ_ENABLE:    return info(ACC_RW, 32'h3F, 0);
       A_CNT_CLEAR:     return info(ACC_WO, 32'h1, 0);
@@ -260,7 +262,9 @@ module tb_regs;
   function automatic bit within_limit(input limit_e limit, input word_t value);
     case (limit)
       LIMIT_RATE:  return value[1:0] != 2'd3;
+      LIMIT_QUANTA_STEP: return value[10:0] >= 4;
       LIMIT_PAUSE: return value[15:0] >= 512;
+      LIMIT_QUANTUM: return value[15:0] != 0;
       LIMIT_ALPHA: begin
         for (int c = 0; c < CLASSES; c++) if (value[4*c+:4] > 9) return 1'b0;
         return 1'b1;
@@ -776,7 +780,9 @@ module tb_regs;
   function automatic word_t pick_value(input addr_t addr);
     reg_info_t entry = reg_info(addr);
     case (entry.limit)
+      LIMIT_QUANTA_STEP: return $urandom_range(1) ? 32'($urandom_range(6, 0)) : $urandom;
       LIMIT_PAUSE:     return 32'($urandom_range(600, 450));
+      LIMIT_QUANTUM:   return $urandom_range(1) ? 32'($urandom_range(2, 0)) : $urandom;
       LIMIT_RESERVE:   return 32'($urandom_range(340, 290));
       LIMIT_REFILL:    return 32'($urandom_range(470, 430));
       LIMIT_SEG_COUNT: return $urandom_range(3) == 0 ? 32'($urandom_range(12, 0)) : 32'($urandom_range(1030, 1000));
@@ -1081,8 +1087,42 @@ module tb_regs;
     apb_write(A_LOCAL_RATE, 32'hFFFF_FF02, 4'h1);
     expect_refused("LOCAL_RATE merged 2", 1'b0);
     apb_read(A_LOCAL_RATE);
+    apb_write(A_QUANTA_STEP, 0);
+    expect_refused("QUANTA_STEP 0", 1'b1);
+    apb_write(A_QUANTA_STEP, 3);
+    expect_refused("QUANTA_STEP 3", 1'b1);
+    apb_write(A_QUANTA_STEP, 4);
+    expect_refused("QUANTA_STEP 4", 1'b0);
+    apb_write(A_QUANTA_STEP, 32'h800);
+    expect_refused("QUANTA_STEP bit 11 only", 1'b1);
+    apb_write(A_QUANTA_STEP, 32'h0000_0100, 4'h2);
+    expect_refused("QUANTA_STEP merged 0x104", 1'b0);
+    apb_write(A_QUANTA_STEP, 32'hFFFF_FF00, 4'h1);
+    expect_refused("QUANTA_STEP merged 0x100", 1'b0);
+    apb_write(A_QUANTA_STEP, 32'h0000_F800, 4'h2);
+    expect_refused("QUANTA_STEP merged 0", 1'b1);
+    apb_write(A_QUANTA_STEP, 32'h0000_0103, 4'h3);
+    apb_write(A_QUANTA_STEP, 32'h0000_0000, 4'h2);
+    expect_refused("QUANTA_STEP merged 3", 1'b1);
+    apb_read(A_QUANTA_STEP);
     for (int port = 0; port < 2; port++) begin
       addr_t base = port ? A_SPAN_PORT : A_LOCAL_PORT;
+      for (int c = 0; c < CLASSES; c++) begin
+        addr_t quantum = base + 16'h20 + addr_t'(4 * c);
+        apb_write(quantum, 0);
+        expect_refused("DRR_QUANTUM 0", 1'b1);
+        apb_write(quantum, 32'h0001_0000);
+        expect_refused("DRR_QUANTUM bit 16 only", 1'b1);
+        apb_write(quantum, 32'h0000_0000, 4'h2);
+        expect_refused("DRR_QUANTUM merged 0", 1'b1);
+        apb_write(quantum, 1);
+        expect_refused("DRR_QUANTUM 1", 1'b0);
+        apb_write(quantum, 32'h0000_0000, 4'h1);
+        expect_refused("DRR_QUANTUM merged 0 from 1", 1'b1);
+        apb_write(quantum, 32'h0000_0000, 4'h2);
+        expect_refused("DRR_QUANTUM merged 1", 1'b0);
+        apb_read(quantum);
+      end
       apb_write(base + 16'h08, 511);
       expect_refused("PAUSE_TIME 511", 1'b1);
       apb_write(base + 16'h08, 512);
