@@ -369,7 +369,10 @@ Tests in make test-top
      - Reset value of every configuration and status register, two values
        written and read back over each field, the reset value restored,
        refused writes (``REFILL_CELLS`` 151, ``RESERVE_CELLS`` 313 and 0, alpha
-       code 10, ``SEG_COUNT`` 0 and 1,025, ``PAUSE_TIME`` 511, read-only registers) leaving the value,
+       code 10, ``SEG_COUNT`` 0 and 1,025, ``PAUSE_TIME`` 511, ``QUANTA_STEP``
+       0, 3 and a strobed write that merges to 0, ``DRR_QUANTUM`` 0, bit 16
+       alone and a strobed write that merges to 0, read-only registers) leaving
+       the value,
        ``IRQ_STATUS`` with no cause, a counter cleared by a write to its high
        word and every counter by ``CNT_CLEAR``
      - Register map, counter clear

@@ -12,7 +12,9 @@
   localparam int RX_EVENT_LAG = 8;  // receive tlast to its counter event, at most
 
   typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_WO, ACC_CNT} reg_access_e;
-  typedef enum int {CHK_NONE, CHK_RATE, CHK_PAUSE, CHK_ALPHA, CHK_SEG_COUNT, CHK_REFILL, CHK_RESERVE} reg_check_e;
+  typedef enum int {
+    CHK_NONE, CHK_RATE, CHK_QUANTA_STEP, CHK_PAUSE, CHK_QUANTUM, CHK_ALPHA, CHK_SEG_COUNT, CHK_REFILL, CHK_RESERVE
+  } reg_check_e;
 
   typedef struct {
     string       name;
@@ -53,7 +55,7 @@
     if (reg_table.size() > 0) return;
     add_reg("ID", 16'h0000, ACC_RO, 32'hFFFF_FFFF, ID_VALUE);
     add_reg("LOCAL_RATE", 16'h0004, ACC_RW, 32'h3, 32'd2, CHK_RATE);
-    add_reg("QUANTA_STEP", 16'h0008, ACC_RW, 32'h7FF, 32'd500);
+    add_reg("QUANTA_STEP", 16'h0008, ACC_RW, 32'h7FF, 32'd500, CHK_QUANTA_STEP);
     add_reg("IRQ_STATUS", 16'h0010, ACC_W1C, 32'h3F, 32'h0);
     add_reg("IRQ_ENABLE", 16'h0014, ACC_RW, 32'h3F, 32'h0);
     add_reg("CNT_CLEAR", 16'h0018, ACC_WO, 32'h1, 32'h0);
@@ -65,7 +67,7 @@
       add_reg({side[port], "_SRC_MAC_LO"}, base + 16'h0C, ACC_RW, 32'hFFFF_FFFF, 32'(port + 1));
       add_reg({side[port], "_SRC_MAC_HI"}, base + 16'h10, ACC_RW, 32'hFFFF, 32'h0200);
       add_reg({side[port], "_STRICT"}, base + 16'h14, ACC_RW, 32'hFF, 32'h0);
-      add_class_regs({side[port], "_DRR_QUANTUM"}, base + 16'h20, 4, ACC_RW, 32'hFFFF, 32'd9216);
+      add_class_regs({side[port], "_DRR_QUANTUM"}, base + 16'h20, 4, ACC_RW, 32'hFFFF, 32'd9216, CHK_QUANTUM);
     end
     add_reg("L2S_LOSSLESS", 16'h0300, ACC_RW, 32'hFF, 32'hFF);
     add_reg("L2S_ALPHA", 16'h0304, ACC_RW, 32'hFFFF_FFFF, 32'h6666_6666, CHK_ALPHA);
@@ -127,7 +129,9 @@
   function automatic bit reg_legal(reg_check_e check, logic [31:0] value);
     case (check)
       CHK_RATE: return value[1:0] != 2'd3;
+      CHK_QUANTA_STEP: return value[10:0] >= 11'd4;
       CHK_PAUSE: return value[15:0] >= 16'd512;
+      CHK_QUANTUM: return value[15:0] != 16'd0;
       CHK_ALPHA: begin
         for (int c = 0; c < NUM_CLASSES; c++) if (value[4*c+:4] > 4'd9) return 1'b0;
         return 1'b1;
@@ -242,6 +246,8 @@
     logic [15:0] mac_lo = REG_PORT_BASE[PORT_LOCAL] + PORT_SRC_MAC_LO;
     logic [15:0] pause = REG_PORT_BASE[PORT_LOCAL] + PORT_PAUSE_TIME;
     logic [15:0] alpha = REG_ADM_BASE[DIR_L2S] + ADM_ALPHA;
+    logic [15:0] step = 16'h0008;
+    logic [15:0] quantum = REG_PORT_BASE[PORT_SPAN] + 16'h2C;
     apb_expect(1'b1, mac_lo, 32'hAABB_CCDD, 1'b0, dummy, 4'b0101);
     expect_value("LOCAL_SRC_MAC_LO after strobe 0101", mac_lo, 32'h00BB_00DD);
     apb_expect(1'b1, mac_lo, 32'h1122_3344, 1'b0, dummy, 4'b1000);
@@ -262,6 +268,22 @@
     apb_expect(1'b1, alpha, 32'h0000_0009, 1'b0, dummy, 4'b0001);
     expect_value("L2S_ALPHA after code 9 in byte 0", alpha, 32'h6666_6609);
     apb_expect(1'b1, alpha, 32'h6666_6666, 1'b0, dummy);
+    // 0x103 with byte 1 written as 0 is a step of 3, which stops the 25 Gb/s timers
+    apb_expect(1'b1, step, 32'h0000_0103, 1'b0, dummy);
+    apb_expect(1'b1, step, 32'h0000_0000, 1'b1, dummy, 4'b0010);
+    expect_value("QUANTA_STEP after a refused merged write of 3", step, 32'h103);
+    apb_expect(1'b1, step, 32'h0000_0004, 1'b0, dummy, 4'b0011);
+    expect_value("QUANTA_STEP after a write of 4", step, 32'h4);
+    apb_expect(1'b1, step, 32'h0000_0800, 1'b1, dummy);
+    expect_value("QUANTA_STEP after a refused write of bit 11 only", step, 32'h4);
+    apb_expect(1'b1, step, 32'd500, 1'b0, dummy);
+    // 0x2400 with byte 1 written as 0 is a quantum of 0
+    apb_expect(1'b1, quantum, 32'hFFFF_0000, 1'b1, dummy, 4'b0010);
+    expect_value("SPAN_DRR_QUANTUM[3] after a refused merged write of 0", quantum, 32'd9216);
+    apb_expect(1'b1, quantum, 32'h0000_0001, 1'b0, dummy);
+    apb_expect(1'b1, quantum, 32'h0000_0000, 1'b1, dummy, 4'b0001);
+    expect_value("SPAN_DRR_QUANTUM[3] after a refused merged write of 0", quantum, 32'd1);
+    apb_expect(1'b1, quantum, 32'd9216, 1'b0, dummy);
     // A read-only register refuses a write whatever its strobes
     apb_expect(1'b1, REG_ID, 32'h0, 1'b1, dummy, 4'b0000);
   endtask
@@ -354,7 +376,7 @@
       if (entry.access != ACC_CNT && value !== 32'(reset))
         tb_error($sformatf("block reads %h at the header's %s (%h), header reset %h", value, entry.name, addr0,
                            reset));
-      if (entry.access == ACC_RW && entry.check == CHK_NONE) begin
+      if (entry.access == ACC_RW && reg_legal(entry.check, 32'(mask))) begin
         logic [31:0] dummy;
         apb_expect(1'b1, 16'(addr0), 32'(mask), 1'b0, dummy);
         apb_expect(1'b0, 16'(addr0), '0, 1'b0, value);
@@ -371,7 +393,9 @@
     foreach (irq_names[i])
       if (gtm_header_const(irq_names[i]) != (1 << i))
         tb_error($sformatf("header %s is %h, cause bit %0d", irq_names[i], gtm_header_const(irq_names[i]), i));
+    if (gtm_header_const("QUANTA_STEP_MIN") != 4) tb_error("header QUANTA_STEP_MIN is not 4");
     if (gtm_header_const("PAUSE_TIME_MIN") != 512) tb_error("header PAUSE_TIME_MIN is not 512");
+    if (gtm_header_const("DRR_QUANTUM_MIN") != 1) tb_error("header DRR_QUANTUM_MIN is not 1");
     if (gtm_header_const("REFILL_CELLS_MIN") != 448) tb_error("header REFILL_CELLS_MIN is not 448");
     if (gtm_header_const("RESERVE_CELLS_MIN") != 317) tb_error("header RESERVE_CELLS_MIN is not 317");
     if (gtm_header_const("SEG_COUNT_MIN") != 9) tb_error("header SEG_COUNT_MIN is not 9");

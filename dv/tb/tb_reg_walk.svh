@@ -119,6 +119,28 @@
     u_apb.write(16'h0514, 32'd1024);
     u_apb.write(REG_PORT_BASE[PORT_SPAN] + 16'h08, 32'd511, 1'b1);
     expect_word("SPAN_PAUSE_TIME", REG_PORT_BASE[PORT_SPAN] + 16'h08, 32'hFFFF);
+    u_apb.write(16'h0008, 32'd0, 1'b1);
+    u_apb.write(16'h0008, 32'd3, 1'b1);
+    expect_word("QUANTA_STEP", 16'h0008, 32'd500);
+    u_apb.write(16'h0008, 32'h0000_0000, 1'b0, 4'b0001);
+    expect_word("QUANTA_STEP", 16'h0008, 32'h100);
+    u_apb.write(16'h0008, 32'h0000_F800, 1'b1, 4'b0010);
+    expect_word("QUANTA_STEP", 16'h0008, 32'h100);
+    u_apb.write(16'h0008, 32'd4);
+    expect_word("QUANTA_STEP", 16'h0008, 32'd4);
+    u_apb.write(16'h0008, 32'd500);
+    for (int port = 0; port < 2; port++) begin
+      logic [15:0] addr = REG_PORT_BASE[port] + 16'h20 + 16'(4 * (port + 5));
+      string name = $sformatf("%s_DRR_QUANTUM[%0d]", port == PORT_LOCAL ? "LOCAL" : "SPAN", port + 5);
+      u_apb.write(addr, 32'd0, 1'b1);
+      u_apb.write(addr, 32'h0001_0000, 1'b1);
+      expect_word(name, addr, 32'd9216);
+      u_apb.write(addr, 32'd1);
+      expect_word(name, addr, 32'd1);
+      u_apb.write(addr, 32'h0000_0000, 1'b1, 4'b0001);
+      expect_word(name, addr, 32'd1);
+      u_apb.write(addr, 32'd9216);
+    end
     u_apb.write(REG_PAUSE, 32'hFFFF_FFFF, 1'b1);
     u_apb.write(REG_POOL_A_FREE, 32'h0, 1'b1);
     expect_word("POOL_A_FREE", REG_POOL_A_FREE, 32'd4088);

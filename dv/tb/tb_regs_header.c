@@ -169,7 +169,9 @@ int gtm_header_const(const char *name) {
   if (strcmp(name, "IRQ_HBM_RD_ERR") == 0) return (int)GTM_IRQ_HBM_RD_ERR;
   if (strcmp(name, "IRQ_SEG_DROP") == 0) return (int)GTM_IRQ_SEG_DROP;
   if (strcmp(name, "IRQ_FRAMES_LOST") == 0) return (int)GTM_IRQ_FRAMES_LOST;
+  if (strcmp(name, "QUANTA_STEP_MIN") == 0) return (int)GTM_QUANTA_STEP_MIN;
   if (strcmp(name, "PAUSE_TIME_MIN") == 0) return (int)GTM_PAUSE_TIME_MIN;
+  if (strcmp(name, "DRR_QUANTUM_MIN") == 0) return (int)GTM_DRR_QUANTUM_MIN;
   if (strcmp(name, "REFILL_CELLS_MIN") == 0) return (int)GTM_REFILL_CELLS_MIN;
   if (strcmp(name, "RESERVE_CELLS_MIN") == 0) return (int)GTM_RESERVE_CELLS_MIN;
   if (strcmp(name, "SEG_COUNT_MIN") == 0) return (int)GTM_SEG_COUNT_MIN;
