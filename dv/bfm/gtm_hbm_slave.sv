@@ -1,4 +1,4 @@
-// AXI4 slave model of the HBM controller with random latency, backpressure, read reordering and error injection.
+// AXI4 slave model of the HBM controller with random latency and errors.
 module gtm_hbm_slave #(
   parameter int ADDR_W = 40,
   parameter int DATA_W = 512,
@@ -157,7 +157,7 @@ module gtm_hbm_slave #(
     return addr & ~addr_t'(STRB_W - 1);
   endfunction
 
-  // Memory never written reads as an address-derived pattern, not as zeros.
+  // Unwritten memory reads as an address pattern, not zeros
   function automatic data_t fill(input addr_t addr);
     data_t value;
     for (int i = 0; i < DATA_W / 64; i++) begin
@@ -189,7 +189,7 @@ module gtm_hbm_slave #(
     return data ^ noise;
   endfunction
 
-  // Oldest read of each ID whose latency has elapsed; one is picked at random.
+  // Random pick among due reads at the head of their ID
   function automatic int pick_read();
     int          ready_idx[$];
     bit [(1<<ID_W)-1:0] seen;

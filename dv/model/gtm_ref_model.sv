@@ -77,8 +77,8 @@ class gtm_model;
   bit       expect_overrun = 1'b0;
   longint   overrun_drops[2][NUM_CLASSES];
   longint   overrun_drop_bytes[2][NUM_CLASSES];
-  // An XON must find the class below its XON level, judged with the slack of
-  // the XOFF prediction (review case R2)
+  // An XON must find the class below its XON level, with the slack of the
+  // XOFF prediction
   bit       check_xon_level = 1'b0;
   // A MAC that stalls tready delays the first beat of our PFC frame behind the
   // port's output buffer, so the refresh spacing seen at the port shrinks
@@ -321,8 +321,8 @@ class gtm_model;
             hbm_gap_frames++;
             lossless_bytes_in[dir] -= skipped.len();
           end else if (adm_cfg(dir).lossless[c])
-            tb_error($sformatf("dir %0d class %0d: lossless frame seq %0d missing or out of order (seq %0d came first)",
-                               dir, c, skipped.seq, seq));
+            tb_error($sformatf({"dir %0d class %0d: lossless frame seq %0d missing or out of order",
+                                " (seq %0d came first)"}, dir, c, skipped.seq, seq));
           else begin
             lossy_drops[dir][c]++;
             lossy_drop_bytes[dir][c] += skipped.len();
@@ -357,7 +357,8 @@ class gtm_model;
 
     if (paused_at(port, expected.cls, f.sof_cycle, prio_hit, pause_eof)) begin
       pause_violations++;
-      tb_error($sformatf("port %0d: frame seq %0d of class %0d (%0d bytes) started at %0d, %0d cycles after the tlast of a PFC pausing priority %0d",
+      tb_error($sformatf({"port %0d: frame seq %0d of class %0d (%0d bytes) started at %0d,",
+                          " %0d cycles after the tlast of a PFC pausing priority %0d"},
                          port, seq, expected.cls, f.len(), f.sof_cycle, f.sof_cycle - pause_eof, prio_hit));
     end
   endfunction
@@ -432,8 +433,10 @@ class gtm_model;
     // refresh timer restarts when a frame is offered, so offers (the first
     // cycle of tvalid) are compared, not the ends the sink's pacing moves.
     if (last_pfc_tx[port] >= 0 && xoff_now == sent_xoff[port] && named == xoff_now) begin
-      real half = real'(pc.pause_time) / 2.0 * quantum_cycles(port_rate(port));
-      if (real'(f.sof_cycle - last_pfc_tx[port]) < half - 2.0 * quantum_cycles(port_rate(port)) - refresh_slack_cycles)
+      real quantum = quantum_cycles(port_rate(port));
+      real half = real'(pc.pause_time) / 2.0 * quantum;
+      real earliest = half - 2.0 * quantum - refresh_slack_cycles;
+      if (real'(f.sof_cycle - last_pfc_tx[port]) < earliest)
         tb_error($sformatf("port %0d: PFC refresh offered %0d cycles after the last, half pause time is %0.0f",
                            port, f.sof_cycle - last_pfc_tx[port], half));
     end

@@ -1,4 +1,4 @@
-// Cell conservation, one writer per tail, append progress and hand-over order of gtm_cell, bound into every instance.
+// Cell conservation, tail ownership and hand-over order of every gtm_cell.
 module gtm_cell_sva
   import gtm_pkg::*;
 #(
@@ -273,6 +273,7 @@ module gtm_cell_sva
     int'(o_free_cells) <= NUM_CELLS - NUM_WRITERS * NUM_CLASSES)
   else $error("gtm_cell_sva: %0d free cells", o_free_cells);
 
+  // TAIL OWNERSHIP
   // A tail is held from the SOF beat to the EOF beat. Writer 1 writes only
   // main tails.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -297,8 +298,8 @@ module gtm_cell_sva
     append && append_writer |=> o_wr1_append.valid && o_wr1_append.cls == $past(append_cls))
   else $error("gtm_cell_sva: writer-1 append not reported");
 
-
-  // Hand-over: every cell written is read at most once, by its own class,
+  // HAND-OVER ORDER
+  // Every cell written is read at most once, by its own class,
   // never before the join that puts its generation in the list, and frames
   // of a later generation never ahead of an earlier one
   p_read_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -306,21 +307,24 @@ module gtm_cell_sva
   else $error("gtm_cell_sva: cell %0d read twice or before its write", rd_issue_cell);
   p_read_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue |-> cell_cls_r[rd_issue_cell] == rd_issue_class)
-  else $error("gtm_cell_sva: class-%0d read of a cell of class %0d", rd_issue_class, cell_cls_r[rd_issue_cell]);
+  else $error("gtm_cell_sva: class-%0d read of a cell of class %0d", rd_issue_class,
+              cell_cls_r[rd_issue_cell]);
   p_side_hidden: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue |-> cell_gen_r[rd_issue_cell] <= list_gen_r[rd_issue_class])
-  else $error("gtm_cell_sva: class-%0d side-run cell %0d read before its join", rd_issue_class, rd_issue_cell);
+  else $error("gtm_cell_sva: class-%0d side-run cell %0d read before its join", rd_issue_class,
+              rd_issue_cell);
   p_handover_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue && cell_start_r[rd_issue_cell] |-> cell_gen_r[rd_issue_cell] >= read_gen_r[rd_issue_class])
-  else $error("gtm_cell_sva: class-%0d frame of generation %0d read after one of %0d", rd_issue_class, cell_gen_r[rd_issue_cell], read_gen_r[rd_issue_class]);
+  else $error("gtm_cell_sva: class-%0d frame of generation %0d read after one of %0d", rd_issue_class,
+              cell_gen_r[rd_issue_cell], read_gen_r[rd_issue_class]);
 
   p_read_position: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue && cell_start_r[rd_issue_cell] |-> start_pos == starts_read_r[rd_issue_class])
   else $error("gtm_cell_sva: class-%0d frame start %0d read as frame %0d of the list, expected %0d",
               rd_issue_class, rd_issue_cell, starts_read_r[rd_issue_class], start_pos);
 
-  // A join moves the main tail only while no writer holds it, and is
-  // requested once a hand-over
+  // A join moves the main tail only while no writer holds it, and is not
+  // requested again before it is taken
   p_join_no_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     join_go |-> !wr1_open_pool[join_class] && !(wr0_main && wr0_cls_r == join_class))
   else $error("gtm_cell_sva: join of class %0d while its main tail is held", join_class);
@@ -333,7 +337,8 @@ module gtm_cell_sva
   // and guarantees and the join cells never fall below zero
   if (NUM_WRITERS > 1) begin : g_resv_floor
     p_avail_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_avail_cells >= 0)
-    else $error("gtm_cell_sva: pool B free cells %0d less reservations fell to %0d", o_free_cells, o_avail_cells);
+    else $error("gtm_cell_sva: pool B free cells %0d less reservations fell to %0d", o_free_cells,
+                o_avail_cells);
   end
 
 endmodule
