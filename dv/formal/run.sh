@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # Usage: dv/formal/run.sh BUILD_DIR
-# Runs every task of every .sby file under dv/formal/*/ and prints one line a
-# proof. Any result other than a pass (a failure, an undecided proof, an error
-# or a time-out) fails the run. FORMAL_JOBS proofs run at a time.
+# An undecided proof, an error or a time-out fails the run like a failed proof.
 set -u
 
 build=$(realpath -m "${1:?build folder}")

@@ -13,7 +13,7 @@ module tb_adm_env
   localparam int XOFF_LAT = 3;         // o_use snapshot to o_xoff
   localparam int OUT_LAT = 2;          // i_in to o_pool / o_spill
   localparam int STAGE_BEATS = 2 * MAX_FRAME_CELLS + 8;
-  localparam int REFILL_FLAG = 1 << 20;
+  localparam int REFILL_FLAG = 1 << 20;  // added to the length of a refilled frame in pool_q
   localparam int HANDOVER_CELLS = 512;  // entry level added after a hand-over
 
   typedef struct {
@@ -423,41 +423,45 @@ module tb_adm_env
   end
 
   task automatic step();
-    gtm_beat_t      b;
-    logic           b_valid;
-    gtm_frame_evt_t d;
-    gtm_charge_ret_t r;
-    out_t           o;
-    evt_t           e;
+    gtm_beat_t      beat;
+    logic           beat_valid;
+    gtm_frame_evt_t dequeue;
+    gtm_charge_ret_t ret;
+    out_t           out_expected;
+    evt_t           evt_expected;
     int             idx;
     bit             sof_cls_hit[NUM_CLASSES];
 
     idx = int'(cycle % HIST);
 
     // OUTPUT CHECKS FOR THIS CYCLE
-    o = pred_out[OUT_LAT-1];
+    out_expected = pred_out[OUT_LAT-1];
     if (check_en) begin
-      if (pool_valid !== o.pool || spill_valid !== o.spill) begin
+      if (pool_valid !== out_expected.pool || spill_valid !== out_expected.spill) begin
         fail($sformatf("target pool %0b spill %0b, expected %0b %0b", pool_valid, spill_valid,
-                       o.pool, o.spill));
-      end else if (o.pool && pool_beat !== o.beat) begin
+                       out_expected.pool, out_expected.spill));
+      end else if (out_expected.pool && pool_beat !== out_expected.beat) begin
         fail("pool beat differs from the input beat");
-      end else if (o.spill && spill_beat !== o.beat) begin
+      end else if (out_expected.spill && spill_beat !== out_expected.beat) begin
         fail("staging beat differs from the input beat");
       end
-      e = pred_evt;
+      evt_expected = pred_evt;
       if ({evt.accept.valid, evt.lossy_drop.valid, evt.overrun_drop.valid, evt.spilled.valid}
-          !== e.valid) begin
+          !== evt_expected.valid) begin
         fail($sformatf("events %b, expected %b", {evt.accept.valid, evt.lossy_drop.valid,
-                       evt.overrun_drop.valid, evt.spilled.valid}, e.valid));
+                       evt.overrun_drop.valid, evt.spilled.valid}, evt_expected.valid));
       end
-      if (e.valid[3] && (evt.accept.cls !== e.cls || evt.accept.bytes !== e.bytes))
+      if (evt_expected.valid[3]
+          && (evt.accept.cls !== evt_expected.cls || evt.accept.bytes !== evt_expected.bytes))
         fail("accept event class or bytes");
-      if (e.valid[2] && (evt.lossy_drop.cls !== e.cls || evt.lossy_drop.bytes !== e.bytes))
+      if (evt_expected.valid[2]
+          && (evt.lossy_drop.cls !== evt_expected.cls || evt.lossy_drop.bytes !== evt_expected.bytes))
         fail("lossy drop event class or bytes");
-      if (e.valid[1] && (evt.overrun_drop.cls !== e.cls || evt.overrun_drop.bytes !== e.bytes))
+      if (evt_expected.valid[1]
+          && (evt.overrun_drop.cls !== evt_expected.cls || evt.overrun_drop.bytes !== evt_expected.bytes))
         fail("overrun event class or bytes");
-      if (e.valid[0] && (evt.spilled.cls !== e.cls || evt.spilled.bytes !== e.bytes))
+      if (evt_expected.valid[0]
+          && (evt.spilled.cls !== evt_expected.cls || evt.spilled.bytes !== evt_expected.bytes))
         fail("spilled event class or bytes");
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (longint'(use_cnt[c]) != hist_use[int'((cycle - USE_LAT) % HIST)][c])
@@ -551,21 +555,21 @@ module tb_adm_env
       if (spill_beat.sof) stage_len = 0;
       stage_len += int'(spill_beat.nbytes) + 1;
       if (spill_beat.eof && !spill_beat.err) begin
-        ret_t rt;
-        rt.due = cycle + ret_min + longint'($urandom_range(ret_max - ret_min));
-        rt.cls = int'(spill_beat.cls);
-        rt.charge = charge_of(stage_len);
-        rt.drop = ($urandom_range(99) < drop_pct);
-        rt.len = stage_len;
-        if (ret_hold[rt.cls]) held_q[rt.cls].push_back(rt);
-        else ret_q.push_back(rt);
+        ret_t entry;
+        entry.due = cycle + ret_min + longint'($urandom_range(ret_max - ret_min));
+        entry.cls = int'(spill_beat.cls);
+        entry.charge = charge_of(stage_len);
+        entry.drop = ($urandom_range(99) < drop_pct);
+        entry.len = stage_len;
+        if (ret_hold[entry.cls]) held_q[entry.cls].push_back(entry);
+        else ret_q.push_back(entry);
       end
     end
     if (stage_beats > 0 && ($urandom_range(99) < stage_drain_pct)) stage_beats--;
 
     // DRIVE: frame beat
-    b = '0;
-    b_valid = 1'b0;
+    beat = '0;
+    beat_valid = 1'b0;
     if (!cur_active && gap_left == 0 && tx_q.size() != 0) begin
       cur = tx_q.pop_front();
       gap_left = cur.gap;
@@ -579,16 +583,16 @@ module tb_adm_env
     if (cur_active) begin
       int nbeats;
       nbeats = (cur.len + 63) / 64;
-      b_valid = 1'b1;
-      b.sof = (cur_beat == 0);
-      b.eof = (cur_beat == nbeats - 1);
-      b.cls = CLASS_W'(cur.cls);
-      b.nbytes = b.eof ? NBYTES_W'((cur.len - 1) % 64) : NBYTES_W'(63);
-      b.err = b.eof && cur.err;
-      b.epoch = 1'b0;
-      b.data = {$urandom(), $urandom(), $urandom(), $urandom(), 384'(frame_id), 32'(cur_beat)};
+      beat_valid = 1'b1;
+      beat.sof = (cur_beat == 0);
+      beat.eof = (cur_beat == nbeats - 1);
+      beat.cls = CLASS_W'(cur.cls);
+      beat.nbytes = beat.eof ? NBYTES_W'((cur.len - 1) % 64) : NBYTES_W'(63);
+      beat.err = beat.eof && cur.err;
+      beat.epoch = 1'b0;
+      beat.data = {$urandom(), $urandom(), $urandom(), $urandom(), 384'(frame_id), 32'(cur_beat)};
       cur_beat++;
-      if (b.eof) begin
+      if (beat.eof) begin
         cur_active = 1'b0;
         n_frames_sent++;
         last_eof_cycle = cycle;
@@ -596,20 +600,20 @@ module tb_adm_env
     end
 
     // DRIVE: scheduler credit
-    d = '0;
+    dequeue = '0;
     if ($urandom_range(99) < deq_pct) begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
         int c;
         c = (deq_rr + k) % NUM_CLASSES;
-        if (!d.valid && deq_en[c] && pool_q[c].size() != 0) begin
+        if (!dequeue.valid && deq_en[c] && pool_q[c].size() != 0) begin
           int len;
           bit refilled;
           len = pool_q[c].pop_front();
           refilled = (len >= REFILL_FLAG);
           len = len % REFILL_FLAG;
-          d.valid = 1'b1;
-          d.cls = CLASS_W'(c);
-          d.bytes = LEN_W'(len);
+          dequeue.valid = 1'b1;
+          dequeue.cls = CLASS_W'(c);
+          dequeue.bytes = LEN_W'(len);
           if (!refilled) pool_free += (len + 63) / 64;
           class_cells[c] -= (len + 63) / 64;
           deq_rr = c + 1;
@@ -619,52 +623,54 @@ module tb_adm_env
     end
 
     // DRIVE: spill returns
-    r = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) sof_cls_hit[c] = b_valid && b.sof && (int'(b.cls) == c);
+    ret = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      sof_cls_hit[c] = beat_valid && beat.sof && (int'(beat.cls) == c);
+    end
     if (ret_release >= 0 && held_q[ret_release].size() != 0) begin
-      ret_t rt;
-      rt = held_q[ret_release].pop_front();
-      r.valid = 1'b1;
-      r.cls = CLASS_W'(rt.cls);
-      r.charge = BYTE_CNT_W'(rt.charge);
-      r.drop = rt.drop;
-      if (!rt.drop) append_refill(rt.cls, rt.len);
+      ret_t entry;
+      entry = held_q[ret_release].pop_front();
+      ret.valid = 1'b1;
+      ret.cls = CLASS_W'(entry.cls);
+      ret.charge = BYTE_CNT_W'(entry.charge);
+      ret.drop = entry.drop;
+      if (!entry.drop) append_refill(entry.cls, entry.len);
     end
     ret_release = -1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (!r.valid && ret_on_sof[c] && sof_cls_hit[c] && held_q[c].size() != 0) begin
-        ret_t rt;
-        rt = held_q[c].pop_front();
-        r.valid = 1'b1;
-        r.cls = CLASS_W'(rt.cls);
-        r.charge = BYTE_CNT_W'(rt.charge);
-        r.drop = rt.drop;
+      if (!ret.valid && ret_on_sof[c] && sof_cls_hit[c] && held_q[c].size() != 0) begin
+        ret_t entry;
+        entry = held_q[c].pop_front();
+        ret.valid = 1'b1;
+        ret.cls = CLASS_W'(entry.cls);
+        ret.charge = BYTE_CNT_W'(entry.charge);
+        ret.drop = entry.drop;
         ret_on_sof[c] = 1'b0;
-        if (!rt.drop) append_refill(c, rt.len);
+        if (!entry.drop) append_refill(c, entry.len);
       end
     end
-    if (!r.valid && ret_q.size() != 0 && ret_q[0].due <= cycle) begin
-      ret_t rt;
-      rt = ret_q.pop_front();
-      r.valid = 1'b1;
-      r.cls = CLASS_W'(rt.cls);
-      r.charge = BYTE_CNT_W'(rt.charge);
-      r.drop = rt.drop;
-      if (!rt.drop) append_refill(rt.cls, rt.len);
+    if (!ret.valid && ret_q.size() != 0 && ret_q[0].due <= cycle) begin
+      ret_t entry;
+      entry = ret_q.pop_front();
+      ret.valid = 1'b1;
+      ret.cls = CLASS_W'(entry.cls);
+      ret.charge = BYTE_CNT_W'(entry.charge);
+      ret.drop = entry.drop;
+      if (!entry.drop) append_refill(entry.cls, entry.len);
     end
 
     // DRIVE: pool and staging state (avail shows events two cycles old)
-    in_valid <= b_valid;
-    in_beat <= b;
-    deq <= d;
-    spill_ret <= DEEP ? r : '0;
+    in_valid <= beat_valid;
+    in_beat <= beat;
+    deq <= dequeue;
+    spill_ret <= DEEP ? ret : '0;
     begin
-      int a;
-      a = pool_free - ext_resv - (pool_open ? (MAX_FRAME_CELLS - pool_written) : 0);
-      if (resv_check && a < 0) fail($sformatf("pool free cells below reservations by %0d", -a));
-      if (a > 8191) a = 8191;
-      if (a < -8192) a = -8192;
-      avail_hist[idx] = a;
+      int avail;
+      avail = pool_free - ext_resv - (pool_open ? (MAX_FRAME_CELLS - pool_written) : 0);
+      if (resv_check && avail < 0) fail($sformatf("pool free cells below reservations by %0d", -avail));
+      if (avail > 8191) avail = 8191;
+      if (avail < -8192) avail = -8192;
+      avail_hist[idx] = avail;
     end
     avail_drv[idx] = avail_hist[int'((cycle - AVAIL_LAT) % HIST)];
     pool_avail <= AVAIL_W'(avail_drv[idx]);
@@ -676,28 +682,29 @@ module tb_adm_env
     end
     reserve_hist[idx] = int'(scfg.reserve_cells);
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      bit pe;
+      bit pool_epoch_now;
       // The pool epoch only ever moves to ours, join_lag cycles after the
       // hand-over, so a change of join_lag never undoes a join
-      pe = pool_ep_hist[int'((cycle - 1) % HIST)][c];
-      if (join_lag >= 0 && pe != ep_m[c] && ep_hist[int'((cycle - join_lag) % HIST)][c] == ep_m[c])
-        pe = ep_m[c];
-      pool_ep_hist[idx][c] = pe;
+      pool_epoch_now = pool_ep_hist[int'((cycle - 1) % HIST)][c];
+      if (join_lag >= 0 && pool_epoch_now != ep_m[c]
+          && ep_hist[int'((cycle - join_lag) % HIST)][c] == ep_m[c])
+        pool_epoch_now = ep_m[c];
+      pool_ep_hist[idx][c] = pool_epoch_now;
       caught_hist[idx][c] = caught_drv[c];
       spill_caught[c] <= caught_drv[c];
-      pool_epoch[c] <= pe;
+      pool_epoch[c] <= pool_epoch_now;
     end
     begin
-      bit rm;
-      rm = (room_force < 0) ? ((STAGE_BEATS - stage_beats) >= MAX_FRAME_CELLS + 4)
+      bit room_now;
+      room_now = (room_force < 0) ? ((STAGE_BEATS - stage_beats) >= MAX_FRAME_CELLS + 4)
                             : room_force[0];
-      spill_room <= rm;
-      room_hist[idx] = rm;
+      spill_room <= room_now;
+      room_hist[idx] = room_now;
     end
 
     // MODEL: admission of the beat driven now
     begin
-      int  tgt;
+      int  target;
       bit  to_spill;
       bit  room;
       bit  pool_room;
@@ -706,7 +713,7 @@ module tb_adm_env
       bit  hand_ok;
       bit  hand_now;
       bit  live;
-      int  eff;
+      int  avail_effective;
       int  recent;
       int  c;
       // ring charge as the steering stage sees it in this cycle
@@ -721,35 +728,36 @@ module tb_adm_env
         recent += int'(hand_hist[int'((cycle - k) % HIST)]);
       end
       // avail driven in cycle t-2 is the value registered at the pool port then
-      eff = avail_drv[int'((cycle - 2) % HIST)] - recent - 1;
-      pool_room = (eff >= MAX_FRAME_CELLS);
-      pool_low = (eff < MAX_FRAME_CELLS) || (eff < reserve_hist[int'((cycle - 1) % HIST)]);
+      avail_effective = avail_drv[int'((cycle - 2) % HIST)] - recent - 1;
+      pool_room = (avail_effective >= MAX_FRAME_CELLS);
+      pool_low = (avail_effective < MAX_FRAME_CELLS)
+                 || (avail_effective < reserve_hist[int'((cycle - 1) % HIST)]);
       // a class spilling or not yet joined keeps the reserve for the spill unit
       live = 1'b0;
       for (int k = 0; k < NUM_CLASSES; k++)
         live |= spill_m[k] || (ep_m[k] != pool_ep_hist[int'((cycle - 1) % HIST)][k]);
       if (DEEP && live && pool_low) pool_room = 1'b0;
-      tgt = 0;
-      c = int'(b.cls);
+      target = 0;
+      c = int'(beat.cls);
       hand_now = 1'b0;
-      if (b_valid && b.sof) begin
+      if (beat_valid && beat.sof) begin
         set_fires = scfg.enable && ((raised_m[c] ? over_hist[int'((cycle - 1) % HIST)][c]
                                                  : full_hist[int'((cycle - 1) % HIST)][c]) || pool_low);
         hand_ok = spill_m[c] && caught_hist[int'((cycle - 1) % HIST)][c] && !set_fires
-                  && !pool_low && (eff >= MAX_FRAME_CELLS + 1)
-                  && (eff >= reserve_hist[int'((cycle - 1) % HIST)] + HANDOVER_CELLS + 1);
+                  && !pool_low && (avail_effective >= MAX_FRAME_CELLS + 1)
+                  && (avail_effective >= reserve_hist[int'((cycle - 1) % HIST)] + HANDOVER_CELLS + 1);
         // one hand-over at a time: every class joined
         for (int k = 0; k < NUM_CLASSES; k++)
           if (pool_ep_hist[int'((cycle - 1) % HIST)][k] != ep_m[k]) hand_ok = 1'b0;
         to_spill = DEEP && ((spill_m[c] && !hand_ok) || set_fires);
         room = to_spill ? room_hist[int'((cycle - 1) % HIST)] : pool_room;
-        if (!cfg.lossless[c] && (over_m[c] || !room)) tgt = 3;
-        else if (cfg.lossless[c] && !room) tgt = 4;
-        else if (to_spill) tgt = 2;
-        else tgt = 1;
-        hand_now = DEEP && hand_ok && (tgt == 1);
-      end else if (b_valid && m_open) begin
-        tgt = m_tgt;
+        if (!cfg.lossless[c] && (over_m[c] || !room)) target = 3;
+        else if (cfg.lossless[c] && !room) target = 4;
+        else if (to_spill) target = 2;
+        else target = 1;
+        hand_now = DEEP && hand_ok && (target == 1);
+      end else if (beat_valid && m_open) begin
+        target = m_tgt;
         c = m_cls;
       end
       // spill bits
@@ -759,10 +767,10 @@ module tb_adm_env
         bit sof_k;
         open_k = m_open && (m_tgt == 2) && (m_cls == k);
         pend_k = spill_beat_prev && (spill_beat_prev_cls == k);
-        sof_k = b_valid && b.sof && (tgt == 2) && (int'(b.cls) == k);
+        sof_k = beat_valid && beat.sof && (target == 2) && (int'(beat.cls) == k);
         // raised level, from the state before this cycle's updates
         if (DEEP) begin
-          if (hand_now && int'(b.cls) == k) begin
+          if (hand_now && int'(beat.cls) == k) begin
             raised_m[k] = 1'b1;
           end else if (raised_m[k] && sof_k && !spill_m[k]) begin
             raised_m[k] = 1'b0;
@@ -777,7 +785,7 @@ module tb_adm_env
           if (sof_k && spill_m[k] && ring_m[k] == 0 && !open_k && !pend_k) n_exit_blocked++;
           if (sof_k) begin
             spill_m[k] = 1'b1;
-          end else if (hand_now && int'(b.cls) == k) begin
+          end else if (hand_now && int'(beat.cls) == k) begin
             spill_m[k] = 1'b0;
             ep_m[k] = !ep_m[k];
             n_hand[k]++;
@@ -795,42 +803,42 @@ module tb_adm_env
       ret_c[1] = ret_c[0];
       ret_chg[1] = ret_chg[0];
       spill_chg_v[0] = 1'b0;
-      ret_v[0] = r.valid;
-      ret_c[0] = int'(r.cls);
-      ret_chg[0] = longint'(r.charge);
+      ret_v[0] = ret.valid;
+      ret_c[0] = int'(ret.cls);
+      ret_chg[0] = longint'(ret.charge);
       // frame state and output prediction
-      pool_beat_hist[idx] = (tgt == 1);
+      pool_beat_hist[idx] = (target == 1);
       hand_hist[idx] = hand_now;
       for (int k = 0; k < NUM_CLASSES; k++) ep_hist[idx][k] = ep_m[k];
-      spill_beat_prev = b_valid && (tgt == 2);
+      spill_beat_prev = beat_valid && (target == 2);
       spill_beat_prev_cls = c;
-      if (b_valid && tgt != 0) begin
+      if (beat_valid && target != 0) begin
         int beats_before;
-        beats_before = b.sof ? 0 : m_beats;
-        if (b.sof) m_ep = DEEP && ep_m[c];
-        if (tgt == 1 || tgt == 2) begin
-          pred_out[0].pool = (tgt == 1);
-          pred_out[0].spill = (tgt == 2);
-          pred_out[0].beat = b;
+        beats_before = beat.sof ? 0 : m_beats;
+        if (beat.sof) m_ep = DEEP && ep_m[c];
+        if (target == 1 || target == 2) begin
+          pred_out[0].pool = (target == 1);
+          pred_out[0].spill = (target == 2);
+          pred_out[0].beat = beat;
           pred_out[0].beat.epoch = m_ep;
         end
-        m_open = !b.eof;
+        m_open = !beat.eof;
         m_beats = beats_before + 1;
-        if (b.sof) begin
+        if (beat.sof) begin
           m_cls = c;
-          m_tgt = tgt;
+          m_tgt = target;
         end
-        if (b.eof) begin
+        if (beat.eof) begin
           int len;
-          len = beats_before * 64 + int'(b.nbytes) + 1;
+          len = beats_before * 64 + int'(beat.nbytes) + 1;
           pred_evt.cls = CLASS_W'(c);
           pred_evt.bytes = LEN_W'(len);
-          if ((tgt == 1 || tgt == 2) && !b.err) begin
+          if ((target == 1 || target == 2) && !beat.err) begin
             pred_evt.valid[3] = 1'b1;
             n_accept[c]++;
             use_m[c] += charge_of(len);
             total_m += charge_of(len);
-            if (tgt == 2) begin
+            if (target == 2) begin
               pred_evt.valid[0] = 1'b1;
               n_spilled[c]++;
               spill_chg_v[0] = 1'b1;
@@ -838,11 +846,11 @@ module tb_adm_env
               spill_chg[0] = charge_of(len);
             end
           end
-          if (tgt == 3) begin
+          if (target == 3) begin
             pred_evt.valid[2] = 1'b1;
             n_lossy[c]++;
           end
-          if (tgt == 4) begin
+          if (target == 4) begin
             pred_evt.valid[1] = 1'b1;
             n_overrun[c]++;
           end
@@ -851,13 +859,13 @@ module tb_adm_env
     end
 
     // MODEL: credits of this cycle
-    if (d.valid) begin
-      use_m[d.cls] -= charge_of(int'(d.bytes));
-      total_m -= charge_of(int'(d.bytes));
+    if (dequeue.valid) begin
+      use_m[dequeue.cls] -= charge_of(int'(dequeue.bytes));
+      total_m -= charge_of(int'(dequeue.bytes));
     end
-    if (r.valid && r.drop) begin
-      use_m[r.cls] -= longint'(r.charge);
-      total_m -= longint'(r.charge);
+    if (ret.valid && ret.drop) begin
+      use_m[ret.cls] -= longint'(ret.charge);
+      total_m -= longint'(ret.charge);
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (use_m[c] < 0) fail("model use below zero");
