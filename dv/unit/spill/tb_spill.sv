@@ -1,4 +1,4 @@
-// Unit testbench of gtm_spill with the adm_s2l spill side, a pool B model, the HBM slave and a per-class reference.
+// Unit testbench of gtm_spill with the adm_s2l spill side, pool B and HBM models.
 module tb_spill;
   import gtm_pkg::*;
 
@@ -260,7 +260,7 @@ module tb_spill;
   int        pack_lanes[NUM_CLASSES];
   int        pack_ids[NUM_CLASSES][$];
   bit        bad_block[int];                 // single-class tests: block number from the address
-  logic [63:0] bad_lane[int];                // lanes of bursts read with an error response, by block * 32 + lane
+  logic [63:0] bad_lane[int];                // lanes read with an error response, by block * 32 + lane
   logic [HBM_ADDR_W-1:0] tag_addr[HBM_TAGS];
   int        r_beats[HBM_TAGS];
   bit        r_error[HBM_TAGS];
@@ -411,8 +411,9 @@ module tb_spill;
       want = block_header(cls, n, first_lane(start_map(cls, n)), previous);
       seen = u_hbm.peek(addr)[63:0];
       if (seen != want) begin
-        fail($sformatf("class %0d block %0d header %h, packing model gives %h (first %0d, previous map %h)", cls, n,
-                       seen, want, first_lane(start_map(cls, n)), previous));
+        fail($sformatf({"class %0d block %0d header %h, packing model gives %h",
+                        " (first %0d, previous map %h)"},
+                       cls, n, seen, want, first_lane(start_map(cls, n)), previous));
       end
     end
     $display("class %0d: %0d block headers match the packing model", cls, blocks);
@@ -460,7 +461,7 @@ module tb_spill;
     return (int'(cfg.refill_cells[cls]) > GUARANTEE_CELLS) ? int'(cfg.refill_cells[cls]) : GUARANTEE_CELLS;
   endfunction
 
-  // Block and record header checks as the deep path section defines them
+  // BLOCK AND RECORD HEADERS
   function automatic bit block_header_ok(input logic [63:0] h);
     logic [16:0] check;
     check = h[16:0] ^ h[33:17] ^ {4'b0, h[46:34]} ^ 17'h15A5A;
@@ -603,8 +604,8 @@ module tb_spill;
         drops += drop_charge[c];
       end
       if (drops != ev_lost_bytes + ev_seg_drop_charge) begin
-        fail($sformatf("drop returns of %0d bytes against %0d bytes in lost events and %0d in seg_drop events", drops,
-                       ev_lost_bytes, ev_seg_drop_charge));
+        fail($sformatf("drop returns of %0d bytes against %0d bytes in lost events and %0d in seg_drop events",
+                       drops, ev_lost_bytes, ev_seg_drop_charge));
       end
     end
     if (ev_hbm_err != flagged_frames) begin
@@ -615,14 +616,15 @@ module tb_spill;
     end
     // every skipped run starts at a record header, so it loses at least one frame
     if (ev_lost + ev_seg_drop > lost_frames) begin
-      fail($sformatf("%0d lost and %0d seg_drop events for %0d lost frames", ev_lost, ev_seg_drop, lost_frames));
+      fail($sformatf("%0d lost and %0d seg_drop events for %0d lost frames", ev_lost, ev_seg_drop,
+                     lost_frames));
     end
     if (lost_frames == 0 && ev_lost + ev_seg_drop != 0) begin
       fail($sformatf("no frame lost but %0d lost and %0d seg_drop events", ev_lost, ev_seg_drop));
     end
     if (u_hbm.full_write_bursts != u_hbm.write_bursts) begin
-      fail($sformatf("%0d of %0d write bursts without all strobes", u_hbm.write_bursts - u_hbm.full_write_bursts,
-                     u_hbm.write_bursts));
+      fail($sformatf("%0d of %0d write bursts without all strobes",
+                     u_hbm.write_bursts - u_hbm.full_write_bursts, u_hbm.write_bursts));
     end
   endtask
 
@@ -643,7 +645,8 @@ module tb_spill;
       expect_segments += wrote_class[c] ? 1 : 0;
     end
     if (int'(seg_used) != expect_segments) begin
-      fail($sformatf("o_seg_used %0d when quiet, %0d classes hold their newest segment", seg_used, expect_segments));
+      fail($sformatf("o_seg_used %0d when quiet, %0d classes hold their newest segment", seg_used,
+                     expect_segments));
     end
 
     // Fresh segments go first, and one more is held ready while the area has one
@@ -673,8 +676,8 @@ module tb_spill;
   endtask
 
   // ADM_S2L SPILL SIDE
-  // Frames start only with o_room, the spill bit rises a cycle before the SOF beat and the
-  // exit test runs every cycle with the SOF steering, as the admission section states.
+  // Frames start only with o_room. The spill bit rises a cycle before the SOF
+  // beat, and the exit test runs every cycle alongside the SOF steering.
 
   function automatic bit want_entry(input int cls);
     case (entry_mode[cls])
@@ -754,8 +757,8 @@ module tb_spill;
               entries_before_join[c]++;
             end
             if (verbose) begin
-              $display("cycle %0d: class %0d enters spill mode, %0d cells, %0d available", cycle, c, pb_class_cells[c],
-                       pb_avail);
+              $display("cycle %0d: class %0d enters spill mode, %0d cells, %0d available", cycle, c,
+                       pb_class_cells[c], pb_avail);
             end
             sof_wait = 1'b1;
             sof_spill_class[c] = 1'b1;
@@ -773,8 +776,8 @@ module tb_spill;
           cur_epoch = ep_m[c];
           cur_beat = 0;
           cur_beats = cells_of(t.len);
-          frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0, state: F_SENT,
-                             rec_start: -1};
+          frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0,
+                             state: F_SENT, rec_start: -1};
           if (!t.err) begin
             class_q[t.cls].push_back(cur_id);
           end else begin
@@ -798,11 +801,13 @@ module tb_spill;
       // beats of the frame in progress
       if (adm_busy && !(cur_beat > 0 && (($urandom % 100) < gap_percent))) begin
         ref_t f;
+        int   last_bytes;
         f = frames[cur_id];
         beat.sof = (cur_beat == 0);
         beat.eof = (cur_beat == cur_beats - 1);
         beat.cls = CLASS_W'(f.cls);
-        beat.nbytes = beat.eof ? NBYTES_W'(f.len - 1 - (cur_beats - 1) * BEAT_BYTES) : NBYTES_W'(BEAT_BYTES - 1);
+        last_bytes = f.len - (cur_beats - 1) * BEAT_BYTES;
+        beat.nbytes = beat.eof ? NBYTES_W'(last_bytes - 1) : NBYTES_W'(BEAT_BYTES - 1);
         beat.err = beat.eof && f.err;
         beat.epoch = cur_epoch;
         beat.data = beat_data(cur_id, f.len, cur_beat);
@@ -826,8 +831,10 @@ module tb_spill;
 
       // exit test in the SOF stage
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (spill_mode[c] && !ring_open[c] && !sof_spill_class[c] && !(sof_wait && tx_q.size() > 0 && tx_q[0].cls == c) &&
-            sent_charge[c] == ret_charge[c]) begin
+        bit sof_waiting;
+        sof_waiting = sof_wait && tx_q.size() > 0 && tx_q[0].cls == c;
+        if (spill_mode[c] && !ring_open[c] && !sof_spill_class[c] && !sof_waiting
+            && sent_charge[c] == ret_charge[c]) begin
           mode_nxt[c] = 1'b0;
           exits[c]++;
           if (verbose) begin
@@ -903,8 +910,8 @@ module tb_spill;
     end else if (flag) begin
       // without the packing model either length is allowed
       if (len != frames[expect_id].len && len != round8(frames[expect_id].len)) begin
-        fail($sformatf("class %0d: flagged frame %0d appended with %0d bytes, sent with %0d", c, expect_id, len,
-                       frames[expect_id].len));
+        fail($sformatf("class %0d: flagged frame %0d appended with %0d bytes, sent with %0d", c, expect_id,
+                       len, frames[expect_id].len));
       end
     end else if (len != frames[expect_id].len) begin
       fail($sformatf("class %0d: frame %0d appended with %0d bytes, sent with %0d", c, expect_id, len,
@@ -959,8 +966,8 @@ module tb_spill;
       if (append_prev.valid) begin
         if (!ret.valid || ret.drop || ret.cls != append_prev.cls ||
             ret.charge != BYTE_CNT_W'(charge_of(int'(append_prev.bytes)))) begin
-          fail($sformatf("no return of %0d for the class %0d append of the last cycle", charge_of(int'(append_prev.bytes)),
-                         append_prev.cls));
+          fail($sformatf("no return of %0d for the class %0d append of the last cycle",
+                         charge_of(int'(append_prev.bytes)), append_prev.cls));
         end
       end else if (ret.valid && !ret.drop) begin
         fail($sformatf("return of %0d for class %0d without an append", ret.charge, ret.cls));
@@ -1013,9 +1020,10 @@ module tb_spill;
         fail("o_clk_en low in reset");
       end
       // the synchronous reset takes effect at the first edge
-      if (reset_edges > 0 && (room !== 1'b0 || ret !== '0 || pb_valid || awvalid || wvalid || arvalid || bready ||
-                              rready)) begin
-        fail($sformatf("outputs not at reset values in reset: room %b ret %h pb_valid %b awvalid %b wvalid %b arvalid %b bready %b rready %b",
+      if (reset_edges > 0 && (room !== 1'b0 || ret !== '0 || pb_valid || awvalid || wvalid || arvalid
+                              || bready || rready)) begin
+        fail($sformatf({"outputs not at reset values in reset: room %b ret %h pb_valid %b awvalid %b",
+                        " wvalid %b arvalid %b bready %b rready %b"},
                        room, ret, pb_valid, awvalid, wvalid, arvalid, bready, rready));
       end
     end
@@ -1294,7 +1302,8 @@ module tb_spill;
       @(posedge clk);
       waited++;
       if (waited > 20_000) begin
-        fail($sformatf("BFM returned %0d of %0d reads (%0d queued, burst active %0b at beat %0d, %0d outstanding)",
+        fail($sformatf({"BFM returned %0d of %0d reads",
+                        " (%0d queued, burst active %0b at beat %0d, %0d outstanding)"},
                        c_done_ids.size(), count, u_hbm_check.rd_q.size(), u_hbm_check.r_active,
                        u_hbm_check.r_beat, u_hbm_check.outstanding_reads));
       end
@@ -1442,8 +1451,9 @@ module tb_spill;
     if (c_aw_stalls == 0) begin
       fail("BFM never held AWREADY low at 50% backpressure");
     end
-    $display("BFM: %0d write bursts, %0d full, %0d read bursts, %0d outstanding at most", u_hbm_check.write_bursts,
-             u_hbm_check.full_write_bursts, u_hbm_check.read_bursts, u_hbm_check.max_outstanding_reads);
+    $display("BFM: %0d write bursts, %0d full, %0d read bursts, %0d outstanding at most",
+             u_hbm_check.write_bursts, u_hbm_check.full_write_bursts, u_hbm_check.read_bursts,
+             u_hbm_check.max_outstanding_reads);
   endtask
 
   // TESTS

@@ -98,7 +98,8 @@
     $display("i_pb_avail %0d with RESERVE_CELLS %0d: guarantee of class 0 %0d cells, expected %0d", forced,
              cfg.reserve_cells, seen, expected);
     if (seen != expected) begin
-      fail($sformatf("o_pb_resv reached %0d with only the guarantee of class 0, expected %0d", seen, expected));
+      fail($sformatf("o_pb_resv reached %0d with only the guarantee of class 0, expected %0d",
+                     seen, expected));
     end
     u_pool.force_avail(1'b0, 0);
     u_hbm.set_latency(40, 200);

@@ -1,4 +1,4 @@
-// Pool B model for the spill bench: writer 1 with its class locks, writer 0 frames, occupancy and egress.
+// Pool B model of the spill bench with both writers, occupancy and egress.
 module tb_spill_pool
   import gtm_pkg::*;
 (

@@ -130,7 +130,8 @@
       fail($sformatf("class 0 reached %0d cells, refill limit %0d plus a block", max_class_cells[0], limit));
     end
     if (max_class_cells[0] < limit - BLOCK_CELLS - MAX_FRAME_CELLS) begin
-      fail($sformatf("class 0 refill stopped at %0d cells, well below its limit %0d", max_class_cells[0], limit));
+      fail($sformatf("class 0 refill stopped at %0d cells, well below its limit %0d",
+                     max_class_cells[0], limit));
     end
     if (class_q[0].size() == 0) begin
       fail("every frame reached pool B with egress stopped");
@@ -384,7 +385,8 @@
       fail($sformatf("%0d hand-overs but %0d joins", handovers[0], u_pool.joins));
     if (spill_mode[0]) fail("class 0 in spill mode at the end of 60% load");
     if (u_hbm.bytes_written != written_mid)
-      fail($sformatf("%0d bytes written to HBM in the last 8000 cycles of 60%% load", u_hbm.bytes_written - written_mid));
+      fail($sformatf("%0d bytes written to HBM in the last 8000 cycles of 60%% load",
+                     u_hbm.bytes_written - written_mid));
   endtask
 
   task automatic test_handover(input int low, input int high, input int count);
@@ -436,7 +438,8 @@
       while (!spill_mode[0]) begin
         @(posedge clk);
         waited++;
-        if (waited > 20_000) fail($sformatf("round %0d: class 0 did not spill again with egress paused", round));
+        if (waited > 20_000) fail($sformatf("round %0d: class 0 did not spill again with egress paused",
+                                            round));
       end
       u_pool.pause_class(0, 1'b0);
 
@@ -445,13 +448,15 @@
       while (u_pool.joins != handovers[0]) begin
         @(posedge clk);
         waited++;
-        if (waited > 100_000) fail($sformatf("round %0d: no join in 100000 cycles after egress resumed", round));
+        if (waited > 100_000) fail($sformatf("round %0d: no join in 100000 cycles after egress resumed",
+                                             round));
       end
       if (tx_q.size() < 800) push_random(1200, 1, 60, 1500);
     end
     $display("class 0: re-entry before the join in %0d of %0d rounds, join after egress resumed in %0d, %0d frames spilled before a join",
              reached, rounds, held, spilled_before_join[0]);
-    if (reached != rounds) fail($sformatf("re-entry before the join reached in %0d of %0d rounds", reached, rounds));
+    if (reached != rounds) fail($sformatf("re-entry before the join reached in %0d of %0d rounds",
+                                          reached, rounds));
     if (spilled_before_join[0] < reached) fail("a re-entry spilled no frame before its join");
     if (held == 0) fail("no round kept newer frames behind the epoch boundary until egress resumed");
     check_handover_end();
@@ -517,7 +522,8 @@
   endtask
 
   // ERROR TESTS
-  task automatic expect_error_outcome(input int flagged, input int lost, input longint lost_bytes, input int rd_errors);
+  task automatic expect_error_outcome(input int flagged, input int lost, input longint lost_bytes,
+                                      input int rd_errors);
     if (ev_rd_err != rd_errors) begin
       fail($sformatf("%0d rd_err events, %0d expected", ev_rd_err, rd_errors));
     end
