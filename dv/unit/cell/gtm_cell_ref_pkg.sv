@@ -206,7 +206,9 @@ package gtm_cell_ref_pkg;
     // WRITER-1 APPEND EVENT
     function string wr1_append(int cls, int bytes, int cycle);
       int id;
-      if (wr1_pending.size() == 0) return $sformatf("o_wr1_append class %0d with no writer-1 frame ended", cls);
+      if (wr1_pending.size() == 0) begin
+        return $sformatf("o_wr1_append class %0d with no writer-1 frame ended", cls);
+      end
       id = wr1_pending.pop_front();
       if (cycle - wr1_pending_eof[0] > wr1_append_latency) wr1_append_latency = cycle - wr1_pending_eof[0];
       void'(wr1_pending_eof.pop_front());
@@ -244,8 +246,10 @@ package gtm_cell_ref_pkg;
       if (reading.size() == 0) return "o_rd_valid with no frame dequeued";
       entry = reading[0];
       want  = make_beat(entry.frame, read_index);
-      if (beat.sof != want.sof || beat.eof != want.eof || beat.cls != want.cls || beat.nbytes != want.nbytes) begin
-        return $sformatf("read beat %0d of frame %0d (class %0d, %0d cells): sof %0d eof %0d cls %0d nbytes %0d, expected %0d %0d %0d %0d",
+      if (beat.sof != want.sof || beat.eof != want.eof || beat.cls != want.cls
+          || beat.nbytes != want.nbytes) begin
+        return $sformatf({"read beat %0d of frame %0d (class %0d, %0d cells):",
+                          " sof %0d eof %0d cls %0d nbytes %0d, expected %0d %0d %0d %0d"},
                          read_index, entry.frame.id, entry.frame.cls, entry.frame.cells, beat.sof, beat.eof,
                          beat.cls, beat.nbytes, want.sof, want.eof, want.cls, want.nbytes);
       end

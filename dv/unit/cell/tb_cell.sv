@@ -3,7 +3,7 @@ module tb_cell;
   import gtm_pkg::*;
   import gtm_cell_ref_pkg::*;
 
-  localparam int NUM_POOLS = 3;  // A: product pool A, B: product pool B, S: small pool B
+  localparam int NUM_POOLS = 3;  // pools A and B at full size, and a small pool B
   localparam int POOL_A = 0;
   localparam int POOL_B = 1;
   localparam int POOL_S = 2;
@@ -261,7 +261,6 @@ module tb_cell;
   // ONE CYCLE
   // Registered outputs are sampled first, then the inputs for the cycle are
   // driven, then the handshakes that complete at the next edge are resolved.
-  // Tests only change settings between edges and wait with step().
   bit wr1_taken;
   bit deq_taken;
 
@@ -364,6 +363,7 @@ module tb_cell;
     int    slot = cycle % HIST;
     int    deficit;
     int    transit;
+    int    class_total;
 
     // read beats, each from a cycle with i_rd_en high at most POOL_RD_LAT edges before
     if (rd_valid) begin
@@ -400,12 +400,14 @@ module tb_cell;
       end
       ready_last[c] = class_ready[c];
       if (class_ready[c] && !model.head_ready(c)) begin
-        fail($sformatf("o_class_ready[%0d] with no appended frame (%0d ended)", c, model.frames_waiting(c)));
+        fail($sformatf("o_class_ready[%0d] with no appended frame (%0d ended)", c,
+                       model.frames_waiting(c)));
       end
       if (class_ready[c] && int'(head_bytes[c]) != model.head_bytes(c)) begin
         fail($sformatf("o_head_bytes[%0d] %0d, expected %0d", c, head_bytes[c], model.head_bytes(c)));
       end
-      if (!class_ready[c] && model.frames_waiting(c) != 0 && cycle - model.head_eof_cycle(c) > APPEND_BOUND) begin
+      if (!class_ready[c] && model.frames_waiting(c) != 0
+          && cycle - model.head_eof_cycle(c) > APPEND_BOUND) begin
         fail($sformatf("o_class_ready[%0d] low %0d cycles after the head frame's EOF", c,
                        cycle - model.head_eof_cycle(c)));
       end
@@ -417,26 +419,25 @@ module tb_cell;
                wr1_append.valid, model.free, model.scrap_slow, model.wr0_resv(), model.held_total());
     end
 
-    // Occupancy outputs are checked POOL_RD_LAT cycles late against the model
-    // from AVAIL_LAT edges before to POOL_RD_LAT edges after, because a cell
-    // may be released when its read is issued, before the beat is seen.
+    // occupancy, POOL_RD_LAT cycles late against a window of model states
     out_free[slot]  = int'(free_cells);
     out_avail[slot] = int'(avail);
     for (int c = 0; c < NUM_CLASSES; c++) out_held[slot][c] = int'(class_cells[c]);
     if (cycle - POOL_RD_LAT >= check_from) check_window(cycle - POOL_RD_LAT);
 
     // conservation at the ports
-    deficit = num_cells - model.tail_cells - int'(free_cells);
-    for (int c = 0; c < NUM_CLASSES; c++) deficit -= int'(class_cells[c]);
+    class_total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) class_total += int'(class_cells[c]);
+    deficit = num_cells - model.tail_cells - int'(free_cells) - class_total;
     transit = 0;
     for (int k = 1; k <= AVAIL_LAT + 1; k++) begin
       if (hist_transit[(cycle - k) % HIST] > transit) transit = hist_transit[(cycle - k) % HIST];
     end
     if (cycle >= check_from && deficit > widest_gap) widest_gap = deficit;
     if (cycle >= check_from && (deficit < 0 || deficit > transit)) begin
-      fail($sformatf("free %0d plus class cells %0d plus tails %0d is %0d cells from the pool of %0d (at most %0d in transit)",
-                     free_cells, num_cells - model.tail_cells - int'(free_cells) - deficit, model.tail_cells,
-                     -deficit, num_cells, transit));
+      fail($sformatf({"free %0d plus class cells %0d plus tails %0d is %0d cells from the pool of %0d",
+                      " (at most %0d in transit)"},
+                     free_cells, class_total, model.tail_cells, -deficit, num_cells, transit));
     end
   endfunction
 
@@ -471,7 +472,8 @@ module tb_cell;
       hi = hist_added[now_s][c] - hist_read_class[old_s][c] - hist_scrapped[old_s][c];
       lo = hist_added[old_s][c] - hist_read_class[new_s][c] - hist_scrapped[now_s][c];
       if (out_held[slot][c] < lo || out_held[slot][c] > hi) begin
-        fail($sformatf("o_class_cells[%0d] %0d in cycle %0d, model %0d to %0d", c, out_held[slot][c], t, lo, hi));
+        fail($sformatf("o_class_cells[%0d] %0d in cycle %0d, model %0d to %0d", c, out_held[slot][c], t,
+                       lo, hi));
       end
     end
   endfunction
@@ -619,6 +621,7 @@ module tb_cell;
     model.tick(cycle);
     ext_at_edge = int'(ext_resv);
   endfunction
+
   task automatic run(int cycles);
     repeat (cycles) step();
   endtask
