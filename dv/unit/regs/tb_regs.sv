@@ -1,4 +1,4 @@
-// Register block against its own model of the register map, APB timing, counters and interrupts.
+// Unit testbench of gtm_regs against its own model of the register map.
 module tb_regs;
 
   timeunit 1ns;
@@ -14,7 +14,7 @@ module tb_regs;
   localparam int KINDS = 36;
   localparam int SLOTS = KINDS * CLASSES;
 
-  // Kind index of each counter, from the counter implementation table
+  // Kind index of each counter
   localparam int K_LOCAL = 0;
   localparam int K_SPAN = 10;
   localparam int K_L2S = 20;
@@ -616,7 +616,9 @@ module tb_regs;
   task automatic expect_model(input string what, input addr_t addr, input count_t value);
     int slot = counter_slot(addr);
     checks++;
-    if (counts[slot] !== value) fail($sformatf("%s: model holds %h, the case needs %h", what, counts[slot], value));
+    if (counts[slot] !== value) begin
+      fail($sformatf("%s: model holds %h, the case needs %h", what, counts[slot], value));
+    end
   endtask
 
   // Counter preset. APB can only clear a counter, so the word is replaced in
@@ -779,7 +781,10 @@ module tb_regs;
       LIMIT_PAUSE:     return 32'($urandom_range(600, 450));
       LIMIT_RESERVE:   return 32'($urandom_range(340, 290));
       LIMIT_REFILL:    return 32'($urandom_range(470, 430));
-      LIMIT_SEG_COUNT: return $urandom_range(3) == 0 ? 32'($urandom_range(12, 0)) : 32'($urandom_range(1030, 1000));
+      LIMIT_SEG_COUNT: begin
+        if ($urandom_range(3) == 0) return 32'($urandom_range(12, 0));
+        return 32'($urandom_range(1030, 1000));
+      end
       LIMIT_ALPHA: begin
         word_t value;
         for (int c = 0; c < CLASSES; c++) value[4*c+:4] = 4'($urandom_range(9 + ($urandom_range(7) == 0)));
@@ -872,9 +877,9 @@ module tb_regs;
   endtask
 
   // DIRECTED CASES OF THE COUNTER STORE
-  // Cycle names follow the counter store's design review: c1 is a setup
-  // phase and c2 the first access cycle (F0). The sweep position is read from
-  // the store only to place the case, never for an expected value.
+  // Cycle c1 is a setup phase and c2 the first access cycle (F0). The sweep
+  // position is read from the store only to place a case, never for an
+  // expected value.
   task automatic wait_sweep();
     repeat (SLOTS * 2) next_cycle();
   endtask
@@ -1401,10 +1406,11 @@ module tb_regs;
     apb_read(A_CNT_CLEAR);
   endtask
 
-  // Proposed rule: an address with bit 1 or 0 set is not in the map, so it
-  // returns PSLVERR, reads 0 and a write changes nothing.
+  // An address with bit 1 or 0 set is not in the map. It returns PSLVERR
+  // and reads 0, and a write to it changes nothing.
   task automatic test_unaligned();
-    addr_t targets[6] = '{A_ID, A_IRQ_ENABLE, A_CNT_CLEAR, A_LOCAL_PORT + 16'h08, 16'h0604, A_LOCAL_RX_FRAMES};
+    addr_t targets[6] = '{A_ID, A_IRQ_ENABLE, A_CNT_CLEAR, A_LOCAL_PORT + 16'h08, 16'h0604,
+                          A_LOCAL_RX_FRAMES};
     local_rx_frames(3, 0, 1);
     foreach (targets[i]) begin
       for (int offset = 1; offset < 4; offset++) begin
@@ -1521,10 +1527,9 @@ module tb_regs;
     repeat (16) next_cycle();
     rst_n = 1'b1;
 
-    // The random modes stay in this process. Their events are drawn in the
+    // Keep the random modes in this process. Their events are drawn in the
     // same time step as the transfers (#0.05 rounds to the 100 ps precision),
-    // and from another process the two would draw random values in another
-    // order.
+    // so another process would draw the random values in another order.
     case (test)
       "random", "dense", "hot", "clears", "reset": begin
         case (test)
