@@ -3,7 +3,6 @@
 // The file is named for the platform, not the cell.
 /* verilator lint_off DECLFILENAME */
 
-// The enable is latched while the clock is low.
 module ICGx1_ASAP7_75t_R (
   input  logic CLK,
   input  logic ENA,
