@@ -1,4 +1,3 @@
-# Model checking of the spill ordering protocol (rumur, outside CI).
 BUILD ?= ../../build/murphi
 RUN   := ./run.sh
 
@@ -26,9 +25,9 @@ fixed: $(FIXED_RUNS)
 witness: $(WITNESS_RUNS)
 
 # THE SPECIFICATION
-# The message model of the first specification failed liveness, which the
-# witness msg_skip_to_next_block keeps showing. The design takes the fixes, so
-# the fixed runs below are the message model of the specification.
+# The message model without the fixes fails liveness (msg_skip_to_next_block
+# keeps that case). The design takes the fixes, so the fixed runs below are the
+# message model of the specification.
 pipe_spec:
 	$(RUN) $(PIPE) $@ $(BUILD) pass
 # The hand-over is allowed in any state of the ring, so order does not depend

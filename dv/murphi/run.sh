@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Build one model configuration with rumur, check it and compare with the expected outcome.
 # Usage: run.sh MODEL NAME BUILD_DIR EXPECT [SED_EXPR...]
 # EXPECT is "pass" or a string the counterexample must contain.
 set -u

@@ -1,4 +1,4 @@
-// Proof model of the single-port RAM wrapper: narrow arrays are stored, wide data words read as zero.
+// Proof model of the single-port RAM wrapper that stores narrow arrays only.
 module gtm_ram_sp #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 64,

@@ -1,4 +1,4 @@
-// FIFO wrapper read with SYNTHESIS defined, as its concurrent assertions cannot be read by the proof front end.
+// FIFO wrapper without its concurrent assertions, which the proof front end cannot read.
 `define SYNTHESIS
 `include "gtm_fifo.sv"
 `undef SYNTHESIS
