@@ -390,7 +390,9 @@ class gtm_model;
       else pfc_scapy_matches[port]++;
     end else begin
       ref_frame = make_pfc(fields.src, fields.enable, fields.times);
-      if (!same_bytes(ref_frame, f)) tb_error($sformatf("port %0d: PFC frame differs from the builder", port));
+      if (!same_bytes(ref_frame, f)) begin
+        tb_error($sformatf("port %0d: PFC frame differs from the builder", port));
+      end
     end
 
     // Priorities to classes through the receive map of this direction
@@ -534,8 +536,8 @@ class gtm_model;
         if (must_xoff && !sent_xoff[port][c]) begin
           if (xoff_miss_since[d][c] < 0) xoff_miss_since[d][c] = now;
           else if (now - xoff_miss_since[d][c] > XOFF_LAG_CYCLES) begin
-            tb_error($sformatf("dir %0d class %0d: use %0d over threshold %0d (total %0d, S %0d) and no XOFF sent",
-                               d, c, model_use(d, c), t, total, shared_pool(d)));
+            tb_error($sformatf({"dir %0d class %0d: use %0d over threshold %0d (total %0d, S %0d)",
+                                " and no XOFF sent"}, d, c, model_use(d, c), t, total, shared_pool(d)));
             xoff_miss_since[d][c] = now;
           end
         end else xoff_miss_since[d][c] = -1;
