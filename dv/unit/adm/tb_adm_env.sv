@@ -16,6 +16,13 @@ module tb_adm_env
   localparam int REFILL_FLAG = 1 << 20;  // added to the length of a refilled frame in pool_q
   localparam int HANDOVER_CELLS = 512;  // entry level added after a hand-over
 
+  // Frame targets of the admission model
+  localparam int TO_NONE = 0;
+  localparam int TO_POOL = 1;
+  localparam int TO_SPILL = 2;
+  localparam int TO_LOSSY = 3;
+  localparam int TO_OVERRUN = 4;
+
   typedef struct {
     int cls;
     int len;
@@ -169,7 +176,7 @@ module tb_adm_env
   longint ring_m[NUM_CLASSES];
   bit     m_open;                       // model frame state before this beat
   int     m_cls;
-  int     m_tgt;                        // 0 none, 1 pool, 2 spill, 3 lossy, 4 overrun
+  int     m_target;                     // TO_* of the open frame
   int     m_beats;
   bit     spill_chg_v[2];
   int     spill_chg_c[2];
@@ -301,7 +308,7 @@ module tb_adm_env
     for (int i = 0; i < OUT_LAT; i++) pred_out[i] = '0;
     m_open = 1'b0;
     spill_beat_prev = 1'b0;
-    m_tgt = 0;
+    m_target = TO_NONE;
     m_beats = 0;
     pool_free = pool_size;
     pool_open = 1'b0;
@@ -737,7 +744,7 @@ module tb_adm_env
       for (int k = 0; k < NUM_CLASSES; k++)
         live |= spill_m[k] || (ep_m[k] != pool_ep_hist[int'((cycle - 1) % HIST)][k]);
       if (DEEP && live && pool_low) pool_room = 1'b0;
-      target = 0;
+      target = TO_NONE;
       c = int'(beat.cls);
       hand_now = 1'b0;
       if (beat_valid && beat.sof) begin
@@ -751,13 +758,13 @@ module tb_adm_env
           if (pool_ep_hist[int'((cycle - 1) % HIST)][k] != ep_m[k]) hand_ok = 1'b0;
         to_spill = DEEP && ((spill_m[c] && !hand_ok) || set_fires);
         room = to_spill ? room_hist[int'((cycle - 1) % HIST)] : pool_room;
-        if (!cfg.lossless[c] && (over_m[c] || !room)) target = 3;
-        else if (cfg.lossless[c] && !room) target = 4;
-        else if (to_spill) target = 2;
-        else target = 1;
-        hand_now = DEEP && hand_ok && (target == 1);
+        if (!cfg.lossless[c] && (over_m[c] || !room)) target = TO_LOSSY;
+        else if (cfg.lossless[c] && !room) target = TO_OVERRUN;
+        else if (to_spill) target = TO_SPILL;
+        else target = TO_POOL;
+        hand_now = DEEP && hand_ok && (target == TO_POOL);
       end else if (beat_valid && m_open) begin
-        target = m_tgt;
+        target = m_target;
         c = m_cls;
       end
       // spill bits
@@ -765,9 +772,9 @@ module tb_adm_env
         bit open_k;
         bit pend_k;
         bit sof_k;
-        open_k = m_open && (m_tgt == 2) && (m_cls == k);
+        open_k = m_open && (m_target == TO_SPILL) && (m_cls == k);
         pend_k = spill_beat_prev && (spill_beat_prev_cls == k);
-        sof_k = beat_valid && beat.sof && (target == 2) && (int'(beat.cls) == k);
+        sof_k = beat_valid && beat.sof && (target == TO_SPILL) && (int'(beat.cls) == k);
         // raised level, from the state before this cycle's updates
         if (DEEP) begin
           if (hand_now && int'(beat.cls) == k) begin
@@ -807,18 +814,18 @@ module tb_adm_env
       ret_c[0] = int'(ret.cls);
       ret_chg[0] = longint'(ret.charge);
       // frame state and output prediction
-      pool_beat_hist[idx] = (target == 1);
+      pool_beat_hist[idx] = (target == TO_POOL);
       hand_hist[idx] = hand_now;
       for (int k = 0; k < NUM_CLASSES; k++) ep_hist[idx][k] = ep_m[k];
-      spill_beat_prev = beat_valid && (target == 2);
+      spill_beat_prev = beat_valid && (target == TO_SPILL);
       spill_beat_prev_cls = c;
-      if (beat_valid && target != 0) begin
+      if (beat_valid && target != TO_NONE) begin
         int beats_before;
         beats_before = beat.sof ? 0 : m_beats;
         if (beat.sof) m_ep = DEEP && ep_m[c];
-        if (target == 1 || target == 2) begin
-          pred_out[0].pool = (target == 1);
-          pred_out[0].spill = (target == 2);
+        if (target == TO_POOL || target == TO_SPILL) begin
+          pred_out[0].pool = (target == TO_POOL);
+          pred_out[0].spill = (target == TO_SPILL);
           pred_out[0].beat = beat;
           pred_out[0].beat.epoch = m_ep;
         end
@@ -826,19 +833,19 @@ module tb_adm_env
         m_beats = beats_before + 1;
         if (beat.sof) begin
           m_cls = c;
-          m_tgt = target;
+          m_target = target;
         end
         if (beat.eof) begin
           int len;
           len = beats_before * 64 + int'(beat.nbytes) + 1;
           pred_evt.cls = CLASS_W'(c);
           pred_evt.bytes = LEN_W'(len);
-          if ((target == 1 || target == 2) && !beat.err) begin
+          if ((target == TO_POOL || target == TO_SPILL) && !beat.err) begin
             pred_evt.valid[3] = 1'b1;
             n_accept[c]++;
             use_m[c] += charge_of(len);
             total_m += charge_of(len);
-            if (target == 2) begin
+            if (target == TO_SPILL) begin
               pred_evt.valid[0] = 1'b1;
               n_spilled[c]++;
               spill_chg_v[0] = 1'b1;
@@ -846,11 +853,11 @@ module tb_adm_env
               spill_chg[0] = charge_of(len);
             end
           end
-          if (target == 3) begin
+          if (target == TO_LOSSY) begin
             pred_evt.valid[2] = 1'b1;
             n_lossy[c]++;
           end
-          if (target == 4) begin
+          if (target == TO_OVERRUN) begin
             pred_evt.valid[1] = 1'b1;
             n_overrun[c]++;
           end
