@@ -349,29 +349,31 @@ module tb_spill;
   endfunction
 
   function automatic logic [63:0] record_header(input int cls, input int len);
-    logic [63:0] h;
-    h = '0;
-    h[13:0] = 14'(len);
-    h[16:14] = 3'(cls);
-    h[63:48] = h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3;
-    return h;
+    logic [63:0] header;
+    header = '0;
+    header[13:0] = 14'(len);
+    header[16:14] = 3'(cls);
+    header[63:48] = header[15:0] ^ header[31:16] ^ header[47:32] ^ 16'hA5C3;
+    return header;
   endfunction
 
-  function automatic bit record_header_ok(input logic [63:0] h, input int cls);
-    return h[63:48] == (h[15:0] ^ h[31:16] ^ h[47:32] ^ 16'hA5C3) && int'(h[16:14]) == cls &&
-           int'(h[13:0]) >= MIN_FRAME_BYTES && int'(h[13:0]) <= MAX_FRAME_BYTES;
+  function automatic bit record_header_ok(input logic [63:0] header, input int cls);
+    logic [15:0] check;
+    check = header[15:0] ^ header[31:16] ^ header[47:32] ^ 16'hA5C3;
+    return header[63:48] == check && int'(header[16:14]) == cls
+           && int'(header[13:0]) >= MIN_FRAME_BYTES && int'(header[13:0]) <= MAX_FRAME_BYTES;
   endfunction
 
   function automatic logic [63:0] block_header(input int cls, input int block, input int first,
                                                input logic [30:0] previous);
-    logic [63:0] h;
-    h = '0;
-    h[2:0] = 3'(cls);
-    h[10:3] = 8'(block % 256);
-    h[15:11] = 5'(first);
-    h[46:16] = previous;
-    h[63:47] = h[16:0] ^ h[33:17] ^ {4'b0, h[46:34]} ^ 17'h15A5A;
-    return h;
+    logic [63:0] header;
+    header = '0;
+    header[2:0] = 3'(cls);
+    header[10:3] = 8'(block % 256);
+    header[15:11] = 5'(first);
+    header[46:16] = previous;
+    header[63:47] = header[16:0] ^ header[33:17] ^ {4'b0, header[46:34]} ^ 17'h15A5A;
+    return header;
   endfunction
 
   // Bits of the lanes in which a record header starts, lane i at bit i - 1
@@ -462,10 +464,10 @@ module tb_spill;
   endfunction
 
   // BLOCK AND RECORD HEADERS
-  function automatic bit block_header_ok(input logic [63:0] h);
+  function automatic bit block_header_ok(input logic [63:0] header);
     logic [16:0] check;
-    check = h[16:0] ^ h[33:17] ^ {4'b0, h[46:34]} ^ 17'h15A5A;
-    return h[63:47] == check;
+    check = header[16:0] ^ header[33:17] ^ {4'b0, header[46:34]} ^ 17'h15A5A;
+    return header[63:47] == check;
   endfunction
 
   // CONFIGURATION
@@ -769,17 +771,17 @@ module tb_spill;
           adm_busy = 1'b1;
         end
         if (adm_busy) begin
-          tx_t t;
-          t = tx_q.pop_front();
+          tx_t next_frame;
+          next_frame = tx_q.pop_front();
           cur_id = next_id++;
           cur_spill = mode_nxt[c];
           cur_epoch = ep_m[c];
           cur_beat = 0;
-          cur_beats = cells_of(t.len);
-          frames[cur_id] = '{cls: t.cls, len: t.len, err: t.err, spilled: cur_spill, flagged: 1'b0,
-                             state: F_SENT, rec_start: -1};
-          if (!t.err) begin
-            class_q[t.cls].push_back(cur_id);
+          cur_beats = cells_of(next_frame.len);
+          frames[cur_id] = '{cls: next_frame.cls, len: next_frame.len, err: next_frame.err, spilled: cur_spill,
+                             flagged: 1'b0, state: F_SENT, rec_start: -1};
+          if (!next_frame.err) begin
+            class_q[next_frame.cls].push_back(cur_id);
           end else begin
             frames[cur_id].state = F_DISCARDED;
           end
@@ -791,7 +793,7 @@ module tb_spill;
             end
           end
           if (rate_gbps > 0) begin
-            pace_x1000 += longint'((t.len + WIRE_OVERHEAD_BYTES) * WIRE_CYCLES_X1000 / rate_gbps);
+            pace_x1000 += longint'((next_frame.len + WIRE_OVERHEAD_BYTES) * WIRE_CYCLES_X1000 / rate_gbps);
             next_sof_cycle = cycle + pace_x1000 / 1000;
             pace_x1000 = pace_x1000 % 1000;
           end

@@ -303,7 +303,7 @@ module tb_spill_pool
         end else if (join_wait[c] > 0) begin
           join_wait[c]--;
         end else if (join_wait[c] == 0) begin
-          frame_t m;
+          frame_t marker_frame;
           join_wait[c] = -1;
           epoch_r[c] = !epoch_r[c];
           joins++;
@@ -311,43 +311,43 @@ module tb_spill_pool
             w0_cur.side = 1'b0;
             w0_holds[c]++;
           end
-          m.id = -1;
-          m.cls = c;
-          m.marker = 1'b1;
-          m.side = 1'b0;
-          m.writer1 = 1'b0;
-          m.cells = 0;
-          m.len = 0;
-          m.due = cycle + 2;
-          pending.push_back(m);
+          marker_frame.id = -1;
+          marker_frame.cls = c;
+          marker_frame.marker = 1'b1;
+          marker_frame.side = 1'b0;
+          marker_frame.writer1 = 1'b0;
+          marker_frame.cells = 0;
+          marker_frame.len = 0;
+          marker_frame.due = cycle + 2;
+          pending.push_back(marker_frame);
         end
       end
 
       // APPEND, ONE A CYCLE IN EOF ORDER
       o_append <= '0;
       if (pending.size() > 0 && pending[0].due <= cycle) begin
-        frame_t f;
-        f = pending.pop_front();
-        if (f.marker) begin
-          while (side_q[f.cls].size() > 0) begin
-            frame_t g;
-            g = side_q[f.cls].pop_front();
-            side_cells[f.cls] -= g.cells;
-            listed[f.cls] += g.cells;
-            appended.push_back(g);
+        frame_t entry;
+        entry = pending.pop_front();
+        if (entry.marker) begin
+          while (side_q[entry.cls].size() > 0) begin
+            frame_t side_frame;
+            side_frame = side_q[entry.cls].pop_front();
+            side_cells[entry.cls] -= side_frame.cells;
+            listed[entry.cls] += side_frame.cells;
+            appended.push_back(side_frame);
           end
-        end else if (f.side) begin
-          open_cells[f.cls] -= f.cells;
-          side_cells[f.cls] += f.cells;
-          side_q[f.cls].push_back(f);
+        end else if (entry.side) begin
+          open_cells[entry.cls] -= entry.cells;
+          side_cells[entry.cls] += entry.cells;
+          side_q[entry.cls].push_back(entry);
           side_frames++;
         end else begin
-          open_cells[f.cls] -= f.cells;
-          listed[f.cls] += f.cells;
-          if (f.writer1) begin
-            o_append <= '{valid: 1'b1, cls: CLASS_W'(f.cls), bytes: LEN_W'(f.len)};
+          open_cells[entry.cls] -= entry.cells;
+          listed[entry.cls] += entry.cells;
+          if (entry.writer1) begin
+            o_append <= '{valid: 1'b1, cls: CLASS_W'(entry.cls), bytes: LEN_W'(entry.len)};
           end
-          appended.push_back(f);
+          appended.push_back(entry);
         end
       end
 
