@@ -124,7 +124,7 @@
     longint s;
     longint step;
     longint u;
-    longint thr;
+    longint threshold;
     longint seen;
     s = DEEP ? 40000 : 800;
     step = DEEP ? 72 : 1;
@@ -138,10 +138,10 @@
       // expected use at the XOFF edge, from the threshold formula
       u = 0;
       forever begin
-        int k;
-        k = (codes[c] > 9) ? 9 : codes[c];
-        thr = (k < 6) ? ((s - u) >> (6 - k)) : ((s - u) << (k - 6));
-        if (u >= thr) break;
+        int code;
+        code = (codes[c] > 9) ? 9 : codes[c];
+        threshold = (code < 6) ? ((s - u) >> (6 - code)) : ((s - u) << (code - 6));
+        if (u >= threshold) break;
         u += step;
       end
       seen = -1;
@@ -292,26 +292,27 @@
 
   // HEADROOM FORMULA AND A CHANGE UNDER TRAFFIC
   task automatic t_headroom();
-    int     kms[5] = '{0, 10, 100, 120, 255};
-    longint expect_h;
+    int     spans[5] = '{0, 10, 100, 120, 255};
+    longint expected;
     base_cfg(DEEP ? 5000000 : 1000);
     settle_cfg();
     for (int i = 0; i < 5; i++) begin
       if (DEEP) begin
-        cfg.span_km = SPAN_KM_W'(kms[i]);
+        cfg.span_km = SPAN_KM_W'(spans[i]);
         cfg.hdrm_extra = 32'd4096;
-        expect_h = longint'(kms[i]) * 122500 + 18432 + 4096;
+        // round trip of each km at 100 Gb/s, two jumbo frames and the extra
+        expected = longint'(spans[i]) * 122500 + 18432 + 4096;
       end else begin
-        cfg.headroom = BYTE_CNT_W'(kms[i] * 7 + 3);
-        expect_h = longint'(kms[i]) * 7 + 3;
+        cfg.headroom = BYTE_CNT_W'(spans[i] * 7 + 3);
+        expected = longint'(spans[i]) * 7 + 3;
       end
-      cfg.pool_limit = BYTE_CNT_W'(expect_h + (DEEP ? 200000 : 800));
+      cfg.pool_limit = BYTE_CNT_W'(expected + (DEEP ? 200000 : 800));
       cfg_changed();
       settle_cfg();
-      if (longint'(headroom) != expect_h)
-        fail($sformatf("headroom %0d for %0d km, expected %0d", headroom, kms[i], expect_h));
+      if (longint'(headroom) != expected)
+        fail($sformatf("headroom %0d for %0d km, expected %0d", headroom, spans[i], expected));
       else
-        $display("headroom: %0d for setting %0d", headroom, kms[i]);
+        $display("headroom: %0d for setting %0d", headroom, spans[i]);
     end
     if (DEEP) begin
       cfg.hdrm_extra = 32'hFFFF_F000;
