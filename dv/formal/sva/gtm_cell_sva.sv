@@ -299,9 +299,9 @@ module gtm_cell_sva
   else $error("gtm_cell_sva: writer-1 append not reported");
 
   // HAND-OVER ORDER
-  // Every cell written is read at most once, by its own class,
-  // never before the join that puts its generation in the list, and frames
-  // of a later generation never ahead of an earlier one
+  // Every cell written is read at most once, by its own class, never before
+  // the join that puts its generation in the list, and frames of a later
+  // generation never ahead of an earlier one
   p_read_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_issue |-> cell_unread_r[rd_issue_cell])
   else $error("gtm_cell_sva: cell %0d read twice or before its write", rd_issue_cell);
