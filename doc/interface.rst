@@ -153,8 +153,15 @@ Flow control
 - A received time is counted in quanta of 512 bit times at that port's own
   rate. A time of zero releases the priority at once.
 - No frame of a paused class starts on the paused port later than 32 cycles
-  after the ``tlast`` of the PFC frame that paused it. A frame already started
-  completes.
+  after the ``tlast`` of the PFC frame that paused it. A frame starts in the
+  first cycle in which its first beat is offered (``tvalid`` high), and a frame
+  already started completes. The 32 cycles are counted at the port's line
+  rate. A cycle in which no beat is offered counts as one, and the cycles in
+  which beats are offered count only as the wire time of what the MAC takes
+  in them (client bytes and 24 bytes a frame). A MAC that holds ``tready`` low
+  more than its line rate needs therefore delays frames committed before the
+  pause without counting against the bound. With a MAC that takes beats at
+  its line rate the count is the plain number of cycles.
 - Pool A's admission sends PFC on local TX, pool B's on span TX. A sent XOFF
   names every priority that maps to an XOFF class through the receive map of
   that direction, with the port's pause time. A class that has just gone XON is

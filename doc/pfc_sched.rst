@@ -303,22 +303,23 @@ pool gives the length of every head frame, so the count is exact at every
 commit, for any frame mix and however many committed frames are still being
 read.
 
-The thresholds come from the 32-cycle budget. A frame committed in cycle 2,
-the last one that cannot see a pause, starts on the port after the queued wire
-time, one PFC frame of our own (84 wire bytes: 2.69, 5.38 and 10.75 cycles)
-and at most 5 cycles of insertion slack, buffer latency and port timing, so
-``2 + threshold + PFC + 5`` is at most 32. The spacing of our PFC frames leaves
-at most one of them between a commit and the start of the committed frame. The
-bound holds while the MAC takes beats at its line rate.
+The thresholds come from the 32-cycle budget, which the interface rules count
+at the port's line rate. A frame committed in cycle 2, the last one that cannot
+see a pause, starts on the port after the queued wire time, one PFC frame of
+our own (84 wire bytes: 2.69, 5.38 and 10.75 cycles) and at most 5 cycles of
+insertion slack, buffer latency and port timing, so ``2 + threshold + PFC + 5``
+is at most 32. The count drains at line rate whether or not the MAC has taken
+the beats, so a MAC that holds ``tready`` low delays a committed frame only by
+cycles that the rule does not count.
 
-Our own PFC frames are not in the count, because the scheduler does not see
-them. A PFC frame sent shortly before a commit is therefore still ahead of the
-committed frame without being counted. With a MAC that takes beats at line
-rate, the 48-cycle spacing of our PFC frames keeps this to one frame in the
-budget. A MAC that buffers ahead of its line rate lets several of our PFC frames
-queue behind a long frame, and each one delays the committed frame by its wire
-time beyond the bound. Counting every PFC frame offered on the port (the
-``tx_pfc_valid`` event) in the scheduler's port model closes this gap.
+Every PFC frame of our own offered on the port (the ``tx_pfc_valid`` event) is
+added to the count, so it holds back later commits. A PFC frame sent after a
+commit is still placed ahead of the committed frame without being in that
+commit's count. With a MAC that takes beats at line rate, the 48-cycle spacing
+of our PFC frames keeps this to one frame in the budget. A MAC held below its
+line rate keeps a committed frame waiting longer, so more than one of our PFC
+frames can be placed ahead of it, and each one beyond the first adds its wire
+time beyond the bound.
 
 Sustaining 65-byte frames at 100 Gb/s needs about three frames in flight from
 the pool, and a threshold of 687 bytes leaves room for seven such frames. At

@@ -386,6 +386,14 @@ Tests in make test-top
        cycles while classes 0 to 6 stay paused, no frame of theirs leaves,
        and pool B falls to 304 free cells or fewer
      - S2, per-class refill guarantee
+   * - ``deep_s2_guarantee_seed3``, ``_seed11``, ``_seed31``
+     - ``deep_s2_guarantee`` on seeds 3, 11 and 31 with a 10,000-cycle
+       release (``+S2_HOLD=10000``). The classes are paused again while local
+       TX still holds tready low in 90% of cycles, and a frame committed just
+       before its pause starts 46 to 81 cycles after the PFC frame's
+       ``tlast``. The pause checker counts that delay at line rate (11.1 to
+       25.2 cycles), and each test fails if no such start occurs
+     - Pause reaction under transmit backpressure
 
 Coverage
 --------

@@ -27,6 +27,7 @@ module gtm_axis_sink
   longint    wire_bytes = 0;
   longint    first_sof = -1;
   longint    last_eof = -1;
+  gtm_port_timeline timeline = new();
 
   gtm_frame  current;
   real       credit = 0.0;
@@ -59,6 +60,7 @@ module gtm_axis_sink
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+      timeline.sample(now, 1'b0, 0);
       o_tready  <= 1'b0;
       current = null;
       credit  = 0.0;
@@ -66,6 +68,8 @@ module gtm_axis_sink
     end else begin
       bit accepted;
       accepted = i_tvalid && o_tready;
+      timeline.sample(now, i_tvalid === 1'b1,
+                      accepted ? $countones(i_tkeep) + (i_tlast ? WIRE_OVERHEAD_BYTES : 0) : 0);
 
       // STREAM RULES
       if ($isunknown(i_tvalid)) tb_error($sformatf("%s: tvalid unknown", NAME));

@@ -20,6 +20,7 @@ class gtm_model;
   longint   pfc_eof[2][NUM_PRIOS][$];
   int       pfc_time[2][NUM_PRIOS][$];
   real      pfc_quantum[2][NUM_PRIOS][$];
+  gtm_port_timeline tx_time[2];  // set by the testbench, raw cycles without it
 
   // XOFF STATE SENT BY THE BLOCK, per sending port, in classes
   logic [NUM_CLASSES-1:0] sent_xoff[2];
@@ -61,6 +62,9 @@ class gtm_model;
   longint   hbm_err_undecoded = 0;   // flagged frames that name no testbench frame
   longint   hbm_gap_frames = 0;      // lossless frames skipped while loose
   longint   pause_violations = 0;
+  longint   stalled_starts[2];       // late in cycles, within the bound at line rate
+  real      stalled_worst[2];        // their largest line-rate count
+  longint   stalled_latest[2];       // their latest start in cycles
 
   // PER-CLASS COUNTS, by the class the receiving port gives the frame
   longint   rx_data_c[2][NUM_CLASSES];
@@ -246,8 +250,16 @@ class gtm_model;
     if (adm_cfg(dir).lossless[f.cls]) lossless_bytes_in[dir] += f.len();
   endfunction
 
-  // A frame of class cls starting at cycle t on port violates a received pause
-  function bit paused_at(int port, int cls, longint t, output int prio_hit, output longint pause_eof);
+  // Cycles at line rate from a PFC frame's tlast to a start on the port
+  function real react_cycles(int port, longint eof, longint t);
+    if (tx_time[port] == null) return real'(t - eof);
+    return tx_time[port].line_cycles(eof, t, port_rate(port));
+  endfunction
+
+  // A frame of class cls starting at cycle t on port violates a received
+  // pause, counted at line rate or, with raw set, in plain cycles
+  function bit paused_at(int port, int cls, longint t, bit raw, output int prio_hit,
+                         output longint pause_eof);
     prio_hit = -1;
     pause_eof = -1;
     for (int p = 0; p < NUM_PRIOS; p++) begin
@@ -255,7 +267,8 @@ class gtm_model;
       if (tx_class_of_prio(port, p) != cls) continue;
       last = -1;
       for (int i = 0; i < pfc_eof[port][p].size(); i++)
-        if (pfc_eof[port][p][i] + PAUSE_REACT_CYCLES < t) last = i;
+        if (pfc_eof[port][p][i] + PAUSE_REACT_CYCLES < t
+            && (raw || react_cycles(port, pfc_eof[port][p][i], t) > real'(PAUSE_REACT_CYCLES))) last = i;
       if (last < 0 || pfc_time[port][p][last] == 0) continue;
       // a later XON that the block may already have applied
       begin
@@ -283,6 +296,8 @@ class gtm_model;
     bit          found = 1'b0;
     int          prio_hit;
     longint      pause_eof;
+    bit          late_cycles;
+    longint      cycles_eof;
 
     if (is_mac_control(f)) begin
       check_pfc_tx(port, f);
@@ -355,10 +370,19 @@ class gtm_model;
     if (f.err && !expect_hbm_err)
       tb_error($sformatf("port %0d: frame seq %0d sent with the error flag", port, seq));
 
-    if (paused_at(port, expected.cls, f.sof_cycle, prio_hit, pause_eof)) begin
+    // A start late in plain cycles but not at line rate waited on the MAC
+    late_cycles = paused_at(port, expected.cls, f.sof_cycle, 1'b1, prio_hit, pause_eof);
+    cycles_eof  = pause_eof;
+    if (paused_at(port, expected.cls, f.sof_cycle, 1'b0, prio_hit, pause_eof)) begin
       pause_violations++;
-      tb_error($sformatf("port %0d: frame seq %0d of class %0d (%0d bytes) started at %0d, %0d cycles after the tlast of a PFC pausing priority %0d",
-                         port, seq, expected.cls, f.len(), f.sof_cycle, f.sof_cycle - pause_eof, prio_hit));
+      tb_error($sformatf("port %0d: frame seq %0d of class %0d (%0d bytes) started at %0d, %0d cycles (%0.1f at line rate) after the tlast of a PFC pausing priority %0d",
+                         port, seq, expected.cls, f.len(), f.sof_cycle, f.sof_cycle - pause_eof,
+                         react_cycles(port, pause_eof, f.sof_cycle), prio_hit));
+    end else if (late_cycles) begin
+      stalled_starts[port]++;
+      if (react_cycles(port, cycles_eof, f.sof_cycle) > stalled_worst[port])
+        stalled_worst[port] = react_cycles(port, cycles_eof, f.sof_cycle);
+      if (f.sof_cycle - cycles_eof > stalled_latest[port]) stalled_latest[port] = f.sof_cycle - cycles_eof;
     end
   endfunction
 

@@ -118,6 +118,55 @@ package gtm_tb_pkg;
     endfunction
   endclass
 
+  // TRANSMIT PORT TIMELINE
+  // Running counts of one transmit port for the last HISTORY cycles: cycles
+  // without a beat offered, cycles with one, and wire bytes taken. The pause
+  // reaction is measured on them at line rate, so cycles the MAC spends
+  // below its line rate are not counted against the block.
+  class gtm_port_timeline;
+    localparam int HISTORY = 1 << 16;
+    longint cycle_at[HISTORY];
+    longint idle_sum[HISTORY];
+    longint offer_sum[HISTORY];
+    longint wire_sum[HISTORY];
+    longint idle = 0;
+    longint offered = 0;
+    longint taken = 0;
+
+    function new();
+      foreach (cycle_at[i]) cycle_at[i] = -1;
+    endfunction
+
+    function void sample(longint cycle, bit valid, int taken_bytes);
+      int slot = int'(cycle % HISTORY);
+      if (valid) offered++;
+      else idle++;
+      taken += taken_bytes;
+      cycle_at[slot]  = cycle;
+      idle_sum[slot]  = idle;
+      offer_sum[slot] = offered;
+      wire_sum[slot]  = taken;
+    endfunction
+
+    // Line-rate cycles from the end of cycle t0 to cycle t1, t1 counted in
+    // full: idle cycles count one each, offering cycles only as the wire
+    // time of the bytes taken in them. A window outside the history counts
+    // every cycle.
+    function real line_cycles(longint t0, longint t1, gtm_rate_e rate);
+      int  first = int'(t0 % HISTORY);
+      int  last = int'((t1 - 1) % HISTORY);
+      real idle_cycles;
+      real offer_cycles;
+      real taken_cycles;
+      if (t1 <= t0 + 1) return real'(t1 - t0);
+      if (t0 < 0 || cycle_at[first] != t0 || cycle_at[last] != t1 - 1) return real'(t1 - t0);
+      idle_cycles  = real'(idle_sum[last] - idle_sum[first]);
+      offer_cycles = real'(offer_sum[last] - offer_sum[first]);
+      taken_cycles = real'(wire_sum[last] - wire_sum[first]) / bytes_per_cycle(rate);
+      return 1.0 + idle_cycles + ((taken_cycles < offer_cycles) ? taken_cycles : offer_cycles);
+    endfunction
+  endclass
+
   function automatic bit same_bytes(gtm_frame a, gtm_frame b);
     if (a.data.size() != b.data.size()) return 1'b0;
     foreach (a.data[i]) if (a.data[i] != b.data[i]) return 1'b0;

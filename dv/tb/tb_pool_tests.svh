@@ -102,6 +102,11 @@
     if (model.tx_data[PORT_LOCAL] - sent_before != longint'(delivered))
       tb_error("frames of a paused class left local TX");
 
+    // The seeded runs exist for a frame committed just before its pause that
+    // waits behind the stalled local TX
+    if (test_name != "deep_s2_guarantee" && test_name != "deep_s2_hold" && model.stalled_starts[PORT_LOCAL] == 0)
+      tb_error("no frame of a paused class started late behind the stalled local TX, so the case was not reached");
+
     pause_classes(8'h7F, 0);
     print_hbm("deep s2 guarantee");
     drain(500_000);
@@ -111,8 +116,15 @@
   endtask
 
   initial begin
+    known_tests.push_back("deep_s2_guarantee_seed3");
+    known_tests.push_back("deep_s2_guarantee_seed11");
+    known_tests.push_back("deep_s2_guarantee_seed31");
+  end
+
+  initial begin
     wait (test_started);
-    if (test_name inside {"deep_s2_guarantee", "deep_s2_hold"}) begin
+    if (test_name inside {"deep_s2_guarantee", "deep_s2_hold", "deep_s2_guarantee_seed3",
+                          "deep_s2_guarantee_seed11", "deep_s2_guarantee_seed31"}) begin
       test_deep_s2_guarantee();
       report();
     end

@@ -415,6 +415,12 @@
     $display("longest XOFF received: local switch %0d cycles, far extender %0d cycles", u_local.longest_xoff_now(),
              u_span.longest_xoff_now());
     print_xoff_cause();
+    for (int port = 0; port < 2; port++) begin
+      if (model.stalled_starts[port] != 0)
+        $display("port %0d: %0d frames of paused classes started over %0d cycles after the PFC behind MAC stalls, up to %0d cycles, at most %0.1f at line rate",
+                 port, model.stalled_starts[port], PAUSE_REACT_CYCLES, model.stalled_latest[port],
+                 model.stalled_worst[port]);
+    end
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, error_count);
     $finish;

@@ -251,6 +251,11 @@ module tb_top;
   // MODEL AND SCOREBOARD
   gtm_model model = new();
 
+  initial begin
+    model.tx_time[PORT_LOCAL] = u_local.u_sink.timeline;
+    model.tx_time[PORT_SPAN]  = u_span.u_sink.timeline;
+  end
+
   always @(posedge clk) if (rst_n) model.cycle_check(dut.status, dut.l2s_evt, dut.s2l_evt);
 
   // Observed frames go to the model every cycle
