@@ -157,8 +157,9 @@ Flow control
   first cycle in which its first beat is offered (``tvalid`` high), and a frame
   already started completes. The 32 cycles are counted at the port's line
   rate. A cycle in which no beat is offered counts as one, and the cycles in
-  which beats are offered count only as the wire time of what the MAC takes
-  in them (client bytes and 24 bytes a frame). A MAC that holds ``tready`` low
+  which beats are offered count as the wire time of what the MAC takes in them
+  (client bytes and 24 bytes a frame), at most as their own number. A MAC that
+  holds ``tready`` low
   more than its line rate needs therefore delays frames committed before the
   pause without counting against the bound. With a MAC that takes beats at
   its line rate the count is the plain number of cycles.
