@@ -159,10 +159,9 @@ Flow control
   rate. A cycle in which no beat is offered counts as one, and the cycles in
   which beats are offered count as the wire time of what the MAC takes in them
   (client bytes and 24 bytes a frame), at most as their own number. A MAC that
-  holds ``tready`` low
-  more than its line rate needs therefore delays frames committed before the
-  pause without counting against the bound. With a MAC that takes beats at
-  its line rate the count is the plain number of cycles.
+  holds ``tready`` low more than its line rate needs therefore delays frames
+  committed before the pause without counting against the bound. With a MAC
+  that takes beats at its line rate the count is the plain number of cycles.
 - Pool A's admission sends PFC on local TX, pool B's on span TX. A sent XOFF
   names every priority that maps to an XOFF class through the receive map of
   that direction, with the port's pause time. A class that has just gone XON is
