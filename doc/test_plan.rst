@@ -115,9 +115,10 @@ These run in every test.
      - Pause reaction target
    * - PFC content
      - Destination, opcode, source address, padding, length, the pause time,
-       every priority of a class named alike, XON only after XOFF, every XOFF
-       class named in every frame, a refresh offered no earlier than half the
-       pause time less two quanta after the previous frame was offered
+       and per priority: named with the pause time while its class (through
+       the current map) is XOFF, with zero only if the last frame named it
+       XOFF, and not named otherwise; a refresh offered no earlier than half
+       the pause time less two quanta after the previous frame was offered
      - PFC insertion
    * - XOFF predicted
      - From the model's per-class use, ``T[c]`` and ``S``: a class far above
@@ -705,8 +706,8 @@ Not covered yet
 - A 100 km span with the default deep configuration.
 - Per-class counter values (only the sums over classes are compared, except
   the PFC counters).
-- DRR weights and strict priority are exercised but their shares are not
-  measured.
+- DRR weights and strict priority are measured only in ``spec_strict_drr``,
+  with one frame size and no pause during the release.
 - Functional cover points are not collected yet.
 
 Register tests
@@ -795,6 +796,107 @@ header is checked against the same table and against the block over APB.
        with a frame on each port and an APB read in the first cycle after it,
        then the whole map at reset and every counter equal to the model
      - Reset in mid-traffic
+
+Port and register rules
+-----------------------
+
+These tests check rules of the interface specification and the register map
+that no other test reaches. They watch the transmit ports directly and record
+every frame start with the cycle its first beat was first offered, its PCP and,
+for a PFC frame, its enable vector and times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and expectation
+     - Covers
+   * - ``spec_pfc_rx_off``
+     - With ``LOCAL_PORT_CTRL.pfc_rx_en`` clear a 20,000-quanta PFC frame for
+       priority 1 leaves ``PAUSE`` at zero and class 1 flowing. A 2,000-quanta
+       pause loaded with the bit set keeps running after the bit is cleared,
+       ignores an XON sent then, and runs out at its time. A PFC frame for a
+       class made lossy in ``S2L_LOSSLESS`` pauses nothing. ``LOCAL_PFC_RX``
+       counts only the loaded frame and ``LOCAL_MAC_CTRL`` stays zero
+     - ``pfc_rx_en``, PFC for a lossy class
+   * - ``spec_pfc_tx_off``
+     - With ``pfc_tx_en`` clear pool A fills behind a far-end pause until
+       ``XOFF`` shows class 2, and no PFC frame leaves local TX. Setting the
+       bit sends one XOFF naming priority 2 with the pause time within 10
+       cycles of ``PREADY``. Cleared again before the far end releases, no XON
+       is sent when ``XOFF`` falls. ``LOCAL_PFC_TX[2]`` is 1
+     - ``pfc_tx_en``
+   * - ``spec_pause_map_move``
+     - The local switch pauses priority 1 for 20,000 quanta with 100 class 1
+       frames held. ``SPAN_PCP_MAP`` then maps priority 1 to class 4:
+       ``PAUSE`` reads class 4 in the first read after the write, the 100
+       held frames leave, and no class 4 frame starts until the pause runs out
+     - A map write moving a running pause
+   * - ``spec_strict_drr``
+     - ``SPAN_STRICT`` holds classes 6 and 7, ``SPAN_DRR_QUANTUM`` is 1,500,
+       3,000 and 4,500 for classes 0 to 2. 190 frames of 500 bytes wait behind
+       a far-end pause of every priority and leave after one XON: the five of
+       class 7, then the five of class 6, then classes 0 to 2 with 15, 30 and
+       45 of the first 90 frames, within four each
+     - Strict order, deficit round robin shares
+   * - ``spec_rx_kinds``
+     - On each receive port a tagged runt with ``tuser``, a PFC frame cut to
+       40 bytes, a 10,000-byte MAC control frame, a 9,500-byte tagged frame
+       with ``tuser`` and a PFC frame with no enable bit but a time, then a
+       200-byte PFC frame and one with byte 16 set. The first row of the
+       receive table decides each: ``RUNT`` of the tag's class and of the
+       default class, ``MAC_CTRL``, ``GIANT`` and no ``RX_ERR``, nothing for
+       the frame without enable bits, and both long or marked PFC frames
+       pause their class (``PAUSE``) and count in ``PFC_RX``
+     - Receive table order, PFC length and byte 16
+   * - ``spec_quanta_zero``
+     - ``QUANTA_STEP`` 0, then a 100-quanta pause of priority 1: the class is
+       still paused 5,000 cycles later and no class 1 frame left. With the
+       step back at 500 the pause falls between 96 and 102 quanta after the
+       write's ``PREADY``
+     - ``quanta_step`` of zero
+   * - ``spec_pause_time_change``
+     - Class 2 held XOFF with ``LOCAL_PAUSE_TIME`` 4,096, then 1,024 written
+       1,000 cycles after the XOFF frame. The next refresh comes the old half
+       time (2,048 quanta) after the XOFF frame, the one after it the new half
+       time (512 quanta), each within 6 cycles, both with time 1,024
+     - ``pause_time`` written during XOFF
+   * - ``spec_apb_strobe``
+     - Writes with no byte strobe: an RW register and ``IRQ_ENABLE`` keep
+       their value with no error, ``ID`` and an unmapped address return
+       ``PSLVERR``, a counter write clears without error. ``PRDATA`` is zero
+       on every write and error. ``LOCAL_RATE`` 0xFFFFFFF5 is taken as 1,
+       0x107 is refused. Reads and writes of six addresses in or past the
+       counter block's gaps return ``PSLVERR`` with one wait state, counter
+       words take four
+     - APB corners of the register map
+   * - ``spec_spill_cells_exokay``
+     - Class 0 paused locally holds 960 cells of pool B under a
+       ``SPILL_CELLS[0]`` of 2,000 and does not spill. ``SPILL_CELLS[0]`` is
+       lowered to 600: ``SPILL_MODE`` bit 0 stays clear for 500 cycles and is
+       set after the next class 0 frame. After 60 more frames go to HBM, the
+       first four refill reads return ``EXOKAY``. No frame leaves flagged,
+       ``HBM_RD_RESP_ERR`` and ``IRQ_STATUS`` stay zero, and every spilled
+       frame is refilled once
+     - ``SPILL_CELLS`` written under a class, ``EXOKAY``
+   * - ``spec_xoff_map_move``
+     - Class 2 held XOFF by a far-end pause. ``LOCAL_PCP_MAP`` then maps
+       priority 2 to class 3 and priority 6 to class 2: the one PFC frame in
+       the next 200 cycles names priority 6 with the pause time and priority
+       2 with zero, and the XON after the far end releases names priority 6
+       alone
+     - A map write during XOFF
+   * - ``spec_reset_apb_setup``
+     - Traffic both ways, then a reset of 17 cycles with an ``ID`` read whose
+       setup phase is the last reset cycle: one wait state, the ID value and
+       no ``PSLVERR``. Traffic again from the reset values, counters against
+       the model
+     - APB transfer across the end of reset
+
+Every ``spec_`` test also checks the transmit ports in every cycle: ``tdata``,
+``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is low (except in
+the first cycle of a reset), ``tuser`` is low on every beat but the last, and
+no transmit or HBM valid output is high in the first cycle after reset.
 
 Spill hand-over tests
 ---------------------

@@ -23,6 +23,7 @@ class gtm_model;
 
   // XOFF STATE SENT BY THE BLOCK, per sending port, in classes
   logic [NUM_CLASSES-1:0] sent_xoff[2];
+  logic [NUM_PRIOS-1:0]   sent_xoff_prio[2];
   longint   last_pfc_tx[2];
   longint   xoff_miss_since[2][NUM_CLASSES];
   longint   xon_miss_since[2][NUM_CLASSES];
@@ -117,6 +118,7 @@ class gtm_model;
         pfc_quantum[d][p].delete();
       end
       sent_xoff[d] = '0;
+      sent_xoff_prio[d] = '0;
       last_pfc_tx[d] = -1;
       rx_data[d] = 0;
       rx_pfc[d] = 0;
@@ -411,22 +413,22 @@ class gtm_model;
 
     for (int c = 0; c < NUM_CLASSES; c++) if (named[c]) pfc_tx_class[port][c]++;
 
-    // Every priority of a named class is named the same way
+    // Every priority of an XOFF class is named with the pause time, a priority
+    // named XOFF in the last frame and no longer XOFF is named with zero, and
+    // no other priority is named. Judged per priority, because a PCP map write
+    // can move a priority between classes while its class is XOFF.
     for (int p = 0; p < NUM_PRIOS; p++) begin
       int c = int'(pc.pcp_map[p]);
-      if (named[c] && (!fields.enable[p] || ((fields.times[p] != 0) != xoff_now[c])))
-        tb_error($sformatf("port %0d: priority %0d of class %0d named inconsistently", port, p, c));
+      bit expect_enable = xoff_now[c] || sent_xoff_prio[port][p];
+      if (fields.enable[p] != expect_enable || (fields.enable[p] && ((fields.times[p] != 0) != xoff_now[c])))
+        tb_error($sformatf("port %0d: priority %0d of class %0d named with enable %b and time %0d, class XOFF %b, priority XOFF in the last frame %b",
+                           port, p, c, fields.enable[p], fields.times[p], xoff_now[c], sent_xoff_prio[port][p]));
     end
 
-    // XON only for a class that was XOFF, and only lossless classes
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (named[c] && !xoff_now[c] && !sent_xoff[port][c])
-        tb_error($sformatf("port %0d: XON for class %0d that was not XOFF", port, c));
+    // XOFF only for lossless classes
+    for (int c = 0; c < NUM_CLASSES; c++)
       if (xoff_now[c] && !adm_cfg(dir).lossless[c])
         tb_error($sformatf("port %0d: XOFF for lossy class %0d", port, c));
-      if (sent_xoff[port][c] && !named[c])
-        tb_error($sformatf("port %0d: XOFF class %0d left out of a PFC frame", port, c));
-    end
 
     // Refresh spacing: a frame that changes nothing must not come early. The
     // refresh timer restarts when a frame is offered, so offers (the first
@@ -456,6 +458,7 @@ class gtm_model;
       if (named[c] && !xoff_now[c]) xon_sent[port][c]++;
     end
     sent_xoff[port] = xoff_now;
+    for (int p = 0; p < NUM_PRIOS; p++) sent_xoff_prio[port][p] = fields.enable[p] && fields.times[p] != 0;
     last_pfc_tx[port] = f.sof_cycle;
   endfunction
 

@@ -285,6 +285,7 @@ module tb_top;
   `include "tb_handover_tests.svh"
   `include "tb_handover_cases.svh"
   `include "tb_counter_tests.svh"
+  `include "tb_spec_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
