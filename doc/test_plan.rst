@@ -892,6 +892,14 @@ for a PFC frame, its enable vector and times.
        no ``PSLVERR``. Traffic again from the reset values, counters against
        the model
      - APB transfer across the end of reset
+   * - ``spec_counter_delay``
+     - 600 one-beat data frames of class 3 and 30 XON frames of priority 1
+       on local RX, with back-to-back reads of ``LOCAL_RX_FRAMES[3]`` and
+       ``LOCAL_PFC_RX[1]``. Each read must hold exactly the frames whose
+       ``tlast`` came 3 (``RX_FRAMES``) or 4 (``PFC_RX``) cycles or more
+       before its first access cycle, the presentation delays of 2 and 3 of
+       the register map. Both counters must meet a frame at that boundary
+     - Counter event delays
 
 Every ``spec_`` test also checks the transmit ports in every cycle: ``tdata``,
 ``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is low (except in

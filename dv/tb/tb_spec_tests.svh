@@ -15,6 +15,7 @@
     known_tests.push_back("spec_spill_cells_exokay");
     known_tests.push_back("spec_xoff_map_move");
     known_tests.push_back("spec_reset_apb_setup");
+    known_tests.push_back("spec_counter_delay");
   end
 
   // TRANSMIT PORT MONITOR
@@ -697,6 +698,72 @@
     check_idle();
   endtask
 
+  // COUNTER EVENT DELAYS
+  // RX_FRAMES presents a frame 2 cycles after its tlast and PFC_RX 3 cycles
+  // after, and a read holds exactly the events presented before its first
+  // access cycle. Back-to-back reads of both counters run while one-beat
+  // data frames and XON frames arrive on local RX.
+  longint spec_rx_eofs[$];
+  longint spec_pfc_eofs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && lrx_tvalid && lrx_tready && lrx_tlast) begin
+      if ({lrx_tdata[12*8+:8], lrx_tdata[13*8+:8]} == ETYPE_MAC_CONTROL) spec_pfc_eofs.push_back(now);
+      else spec_rx_eofs.push_back(now);
+    end
+  end
+
+  function automatic longint spec_presented(longint eofs[$], int delay, longint access);
+    longint count = 0;
+    foreach (eofs[i]) if (eofs[i] + delay < access) count++;
+    return count;
+  endfunction
+
+  task automatic test_spec_counter_delay();
+    logic [31:0] value;
+    logic        slverr;
+    longint      access;
+    longint      expected;
+    int          edges[2] = '{0, 0};
+    int          reads = 0;
+    logic [15:0] addr[2] = '{16'h1018, 16'h1208};
+    int          delay[2] = '{2, 3};
+    start_test();
+    shallow_s2l();
+    apb_sync();
+    u_apb.idle_cycles = 0;
+    spec_rx_eofs.delete();
+    spec_pfc_eofs.delete();
+    for (int i = 0; i < 600; i++) u_local.queue_frame(new_frame(DIR_L2S, 60, 3));
+    fork
+      for (int i = 0; i < 30; i++) begin
+        wait_cycles($urandom_range(30, 70));
+        u_local.queue_raw(pfc_ref[pfc_key(u_local.src_mac, 8'h02, one_time(1, 0))].copy());
+      end
+    join_none
+    while (u_local.pending() > 0 || reads < 400) begin
+      int k = reads % 2;
+      u_apb.access(1'b0, addr[k], '0, value, slverr);
+      access = u_apb.last_access_cycle;
+      expected = (k == 0) ? spec_presented(spec_rx_eofs, delay[k], access)
+                          : spec_presented(spec_pfc_eofs, delay[k], access);
+      if ((k == 0) ? (spec_presented(spec_rx_eofs, delay[k] + 1, access) != spec_presented(spec_rx_eofs, delay[k] - 1, access))
+                   : (spec_presented(spec_pfc_eofs, delay[k] + 1, access) != spec_presented(spec_pfc_eofs, delay[k] - 1, access)))
+        edges[k]++;
+      if (slverr || longint'(value) != expected)
+        tb_error($sformatf("%s read with first access cycle %0d gave %0d, expected %0d", (k == 0) ? "LOCAL_RX_FRAMES[3]" : "LOCAL_PFC_RX[1]",
+                           access, value, expected));
+      reads++;
+      if (reads > 5000) break;
+    end
+    $display("counter delay: %0d reads, %0d and %0d with an event within one cycle of the boundary", reads, edges[0], edges[1]);
+    if (edges[0] == 0 || edges[1] == 0) tb_error("no read met an event at the presentation boundary");
+    u_apb.idle_cycles = 1;
+    drain(100_000);
+    check_counters();
+    check_idle();
+  endtask
+
   // TEST SELECTION
   initial begin
     wait (test_started);
@@ -712,6 +779,7 @@
       "spec_spill_cells_exokay": test_spec_spill_cells_exokay();
       "spec_xoff_map_move": test_spec_xoff_map_move();
       "spec_reset_apb_setup": test_spec_reset_apb_setup();
+      "spec_counter_delay": test_spec_counter_delay();
       default: ;
     endcase
     if (test_name.substr(0, 4) == "spec_") report();
