@@ -900,6 +900,14 @@ for a PFC frame, its enable vector and times.
        before its first access cycle, the presentation delays of 2 and 3 of
        the register map. Both counters must meet a frame at that boundary
      - Counter event delays
+   * - ``spec_ring_base_write``
+     - With ``SPILL_CTRL.enable`` set and ``SPILL_MODE`` zero,
+       ``HBM_BASE_HI`` 0x12, ``HBM_BASE_LO`` 0x34500000 and ``SEG_COUNT`` 64
+       are taken without ``PSLVERR``. Class 0 then spills 60 frames of 1,500
+       bytes under a local pause and drains: every AXI write and read address
+       lies in the 4 MiB area from 0x12_3450_0000, and every spilled frame is
+       refilled once
+     - Ring area written while spilling is enabled and idle
 
 Every ``spec_`` test also checks the transmit ports in every cycle: ``tdata``,
 ``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is low (except in

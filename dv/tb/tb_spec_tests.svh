@@ -16,6 +16,7 @@
     known_tests.push_back("spec_xoff_map_move");
     known_tests.push_back("spec_reset_apb_setup");
     known_tests.push_back("spec_counter_delay");
+    known_tests.push_back("spec_ring_base_write");
   end
 
   // TRANSMIT PORT MONITOR
@@ -764,6 +765,64 @@
     check_idle();
   endtask
 
+  // RING AREA WRITTEN WHILE SPILLING IS ENABLED AND IDLE
+  // HBM_BASE_HI, HBM_BASE_LO and SEG_COUNT are taken while SPILL_CTRL.enable
+  // is set and SPILL_MODE reads zero, and every HBM address afterwards lies
+  // in the new area.
+  longint spec_hbm_low = -1;
+  longint spec_hbm_high = -1;
+  int     spec_hbm_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && hbm_awvalid && hbm_awready) begin
+      spec_hbm_writes++;
+      if (spec_hbm_low < 0 || longint'(hbm_awaddr) < spec_hbm_low) spec_hbm_low = longint'(hbm_awaddr);
+      if (longint'(hbm_awaddr) > spec_hbm_high) spec_hbm_high = longint'(hbm_awaddr);
+    end
+    if (rst_n && hbm_arvalid && hbm_arready) begin
+      if (spec_hbm_low < 0 || longint'(hbm_araddr) < spec_hbm_low) spec_hbm_low = longint'(hbm_araddr);
+      if (longint'(hbm_araddr) > spec_hbm_high) spec_hbm_high = longint'(hbm_araddr);
+    end
+  end
+
+  task automatic test_spec_ring_base_write();
+    logic [31:0] value;
+    longint      base = 64'h12_3450_0000;
+    longint      area = 64 * 65536;
+    start_test();
+    set_span_km(0);
+    apb_sync();
+    reg_read(REG_SPILL_MODE, value);
+    if (value[8:0] != 9'h0) tb_error($sformatf("SPILL_MODE %h after reset", value[8:0]));
+    u_apb.write(16'h0510, 32'h12);
+    u_apb.write(16'h050C, 32'h3450_0000);
+    u_apb.write(16'h0514, 32'd64);
+    reg_read(16'h050C, value);
+    if (value != 32'h3450_0000) tb_error($sformatf("HBM_BASE_LO reads %h", value));
+    reg_read(16'h0514, value);
+    if (value != 32'd64) tb_error($sformatf("SEG_COUNT reads %0d", value));
+    spec_hbm_low = -1;
+    spec_hbm_high = -1;
+    spec_hbm_writes = 0;
+
+    u_local.send_pfc(8'h01, one_time(0, 65535));
+    wait_cycles(300);
+    for (int i = 0; i < 60; i++) u_span.queue_frame(new_frame(DIR_S2L, 1500, 0));
+    send_frames(PORT_SPAN, 40, 60, 1500, 8'h06);
+    while (u_span.pending() > 0) @(posedge clk);
+    wait_cycles(2000);
+    u_local.send_pfc(8'h01, one_time(0, 0));
+    drain(300_000);
+    $display("ring area: %0d write bursts, addresses %h to %h", spec_hbm_writes, spec_hbm_low, spec_hbm_high);
+    if (spec_hbm_writes == 0) tb_error("nothing was written to HBM");
+    else if (spec_hbm_low < base || spec_hbm_high + 256 > base + area)
+      tb_error($sformatf("HBM addresses %h to %h outside the area %h to %h", spec_hbm_low, spec_hbm_high, base,
+                         base + area));
+    check_class_counters(1'b1);
+    check_counters();
+    check_idle();
+  endtask
+
   // TEST SELECTION
   initial begin
     wait (test_started);
@@ -780,6 +839,7 @@
       "spec_xoff_map_move": test_spec_xoff_map_move();
       "spec_reset_apb_setup": test_spec_reset_apb_setup();
       "spec_counter_delay": test_spec_counter_delay();
+      "spec_ring_base_write": test_spec_ring_base_write();
       default: ;
     endcase
     if (test_name.substr(0, 4) == "spec_") report();
