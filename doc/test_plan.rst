@@ -908,6 +908,17 @@ for a PFC frame, its enable vector and times.
        lies in the 4 MiB area from 0x12_3450_0000, and every spilled frame is
        refilled once
      - Ring area written while spilling is enabled and idle
+   * - ``spec_spill_enable_again``
+     - ``SPILL_CTRL.enable`` clear, class 0 paused locally holds 720 cells of
+       pool B (``SPILL_CELLS`` 512) and does not spill. Enable is set:
+       ``SPILL_MODE`` bit 0 stays clear for 500 cycles and is set after the
+       next class 0 frame, and every spilled frame is refilled once
+     - Spilling enabled again
+   * - ``spec_flush_cycles``
+     - Class 0 spills under a local pause, then single 200-byte frames every
+       3,000 cycles. With ``FLUSH_CYCLES`` 1,000 the next HBM write comes
+       1,000 to 1,300 cycles after each frame's ``tlast``, with 0 within 300
+     - ``flush_cycles``
 
 Every ``spec_`` test also checks the transmit ports in every cycle: ``tdata``,
 ``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is low (except in

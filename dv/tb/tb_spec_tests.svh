@@ -17,6 +17,8 @@
     known_tests.push_back("spec_reset_apb_setup");
     known_tests.push_back("spec_counter_delay");
     known_tests.push_back("spec_ring_base_write");
+    known_tests.push_back("spec_spill_enable_again");
+    known_tests.push_back("spec_flush_cycles");
   end
 
   // TRANSMIT PORT MONITOR
@@ -772,10 +774,12 @@
   longint spec_hbm_low = -1;
   longint spec_hbm_high = -1;
   int     spec_hbm_writes = 0;
+  longint spec_aw_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n && hbm_awvalid && hbm_awready) begin
       spec_hbm_writes++;
+      spec_aw_cycles.push_back(now);
       if (spec_hbm_low < 0 || longint'(hbm_awaddr) < spec_hbm_low) spec_hbm_low = longint'(hbm_awaddr);
       if (longint'(hbm_awaddr) > spec_hbm_high) spec_hbm_high = longint'(hbm_awaddr);
     end
@@ -823,6 +827,101 @@
     check_idle();
   endtask
 
+  // SPILL_CTRL.enable SET AGAIN
+  // A class above its SPILL_CELLS with spilling disabled enters spill mode at
+  // its next SOF once enable is set, and not before.
+  task automatic test_spec_spill_enable_again();
+    logic [31:0] value;
+    start_test();
+    set_span_km(0);
+    set_spill_enable(1'b0);
+    apb_sync();
+
+    u_local.send_pfc(8'h01, one_time(0, 65535));
+    wait_cycles(300);
+    for (int i = 0; i < 30; i++) u_span.queue_frame(new_frame(DIR_S2L, 1500, 0));
+    while (u_span.pending() > 0) @(posedge clk);
+    wait_cycles(500);
+    reg_read(REG_SPILL_MODE, value);
+    if (value[0]) tb_error("class 0 spilled with SPILL_CTRL.enable clear");
+
+    set_spill_enable(1'b1);
+    apb_sync();
+    wait_cycles(500);
+    reg_read(REG_SPILL_MODE, value);
+    if (value[0]) tb_error("class 0 spilled after enable was set, before its next SOF");
+    u_span.queue_frame(new_frame(DIR_S2L, 1500, 0));
+    while (u_span.pending() > 0) @(posedge clk);
+    wait_cycles(20);
+    reg_read(REG_SPILL_MODE, value);
+    if (!value[0]) tb_error("class 0 not spilling after its first SOF with enable set");
+    for (int i = 0; i < 20; i++) u_span.queue_frame(new_frame(DIR_S2L, 1500, 0));
+    while (u_span.pending() > 0) @(posedge clk);
+    wait_cycles(2000);
+    u_local.send_pfc(8'h01, one_time(0, 0));
+    drain(300_000);
+    check_class_counters(1'b1);
+    check_counters();
+    check_idle();
+  endtask
+
+  // FLUSH_CYCLES
+  // A partial block of a spilling class is written flush_cycles after the
+  // packer last placed a record of the class: not before 1,000 cycles with
+  // 1,000, and at once with 0.
+  task automatic spec_flush_round(int flush, int frames, output longint least, output longint most);
+    least = -1;
+    most = -1;
+    reg_write(16'h0508, 32'(flush));
+    apb_sync();
+    for (int i = 0; i < frames; i++) begin
+      gtm_frame f = new_frame(DIR_S2L, 200, 0);
+      longint   next_aw = -1;
+      u_span.queue_frame(f);
+      while (f.eof_cycle == 0) @(posedge clk);
+      wait_cycles(3000);
+      foreach (spec_aw_cycles[j]) if (next_aw < 0 && spec_aw_cycles[j] > f.eof_cycle) next_aw = spec_aw_cycles[j];
+      if (next_aw < 0) begin
+        tb_error($sformatf("no HBM write in the 3,000 cycles after a frame, FLUSH_CYCLES %0d", flush));
+        continue;
+      end
+      if (least < 0 || next_aw - f.eof_cycle < least) least = next_aw - f.eof_cycle;
+      if (next_aw - f.eof_cycle > most) most = next_aw - f.eof_cycle;
+    end
+  endtask
+
+  task automatic test_spec_flush_cycles();
+    logic [31:0] value;
+    longint      least;
+    longint      most;
+    start_test();
+    set_span_km(0);
+    apb_sync();
+    u_hbm.set_latency(200, 200);
+
+    u_local.send_pfc(8'h01, one_time(0, 65535));
+    wait_cycles(300);
+    for (int i = 0; i < 30; i++) u_span.queue_frame(new_frame(DIR_S2L, 1500, 0));
+    while (u_span.pending() > 0) @(posedge clk);
+    wait_cycles(2000);
+    reg_read(REG_SPILL_MODE, value);
+    if (!value[0]) tb_error("class 0 is not spilling");
+
+    spec_flush_round(1000, 4, least, most);
+    $display("FLUSH_CYCLES 1000: HBM write %0d to %0d cycles after the frame's tlast", least, most);
+    if (least >= 0 && least < 1000) tb_error($sformatf("a partial block was written %0d cycles after its record with FLUSH_CYCLES 1,000", least));
+    if (most > 1300) tb_error($sformatf("a partial block waited %0d cycles with FLUSH_CYCLES 1,000", most));
+    spec_flush_round(0, 4, least, most);
+    $display("FLUSH_CYCLES 0: HBM write %0d to %0d cycles after the frame's tlast", least, most);
+    if (most > 300) tb_error($sformatf("a partial block waited %0d cycles with FLUSH_CYCLES 0", most));
+
+    u_local.send_pfc(8'h01, one_time(0, 0));
+    drain(300_000);
+    check_class_counters(1'b1);
+    check_counters();
+    check_idle();
+  endtask
+
   // TEST SELECTION
   initial begin
     wait (test_started);
@@ -840,6 +939,8 @@
       "spec_reset_apb_setup": test_spec_reset_apb_setup();
       "spec_counter_delay": test_spec_counter_delay();
       "spec_ring_base_write": test_spec_ring_base_write();
+      "spec_spill_enable_again": test_spec_spill_enable_again();
+      "spec_flush_cycles": test_spec_flush_cycles();
       default: ;
     endcase
     if (test_name.substr(0, 4) == "spec_") report();
