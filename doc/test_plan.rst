@@ -916,8 +916,10 @@ for a PFC frame, its enable vector and times.
      - Spilling enabled again
    * - ``spec_flush_cycles``
      - Class 0 spills under a local pause, then single 200-byte frames every
-       3,000 cycles. With ``FLUSH_CYCLES`` 1,000 the next HBM write comes
-       1,000 to 1,300 cycles after each frame's ``tlast``, with 0 within 300
+       3,000 cycles. A record mostly completes the block left partial by the
+       one before, which is written at once, so the flush is the last HBM
+       write after each frame. With ``FLUSH_CYCLES`` 1,000 it comes 1,000 to
+       1,300 cycles after the frame's ``tlast``, with 0 within 300
      - ``flush_cycles``
 
 Every ``spec_`` test also checks the transmit ports in every cycle: ``tdata``,

@@ -868,7 +868,9 @@
   // FLUSH_CYCLES
   // A partial block of a spilling class is written flush_cycles after the
   // packer last placed a record of the class: not before 1,000 cycles with
-  // 1,000, and at once with 0.
+  // 1,000, and at once with 0. A record usually completes the block left
+  // partial by the one before, which is written at once, so the flush is the
+  // last HBM write after each frame.
   task automatic spec_flush_round(int flush, int frames, output longint least, output longint most);
     least = -1;
     most = -1;
@@ -876,17 +878,17 @@
     apb_sync();
     for (int i = 0; i < frames; i++) begin
       gtm_frame f = new_frame(DIR_S2L, 200, 0);
-      longint   next_aw = -1;
+      longint   last_aw = -1;
       u_span.queue_frame(f);
       while (f.eof_cycle == 0) @(posedge clk);
       wait_cycles(3000);
-      foreach (spec_aw_cycles[j]) if (next_aw < 0 && spec_aw_cycles[j] > f.eof_cycle) next_aw = spec_aw_cycles[j];
-      if (next_aw < 0) begin
+      foreach (spec_aw_cycles[j]) if (spec_aw_cycles[j] > f.eof_cycle) last_aw = spec_aw_cycles[j];
+      if (last_aw < 0) begin
         tb_error($sformatf("no HBM write in the 3,000 cycles after a frame, FLUSH_CYCLES %0d", flush));
         continue;
       end
-      if (least < 0 || next_aw - f.eof_cycle < least) least = next_aw - f.eof_cycle;
-      if (next_aw - f.eof_cycle > most) most = next_aw - f.eof_cycle;
+      if (least < 0 || last_aw - f.eof_cycle < least) least = last_aw - f.eof_cycle;
+      if (last_aw - f.eof_cycle > most) most = last_aw - f.eof_cycle;
     end
   endtask
 
@@ -908,11 +910,11 @@
     if (!value[0]) tb_error("class 0 is not spilling");
 
     spec_flush_round(1000, 4, least, most);
-    $display("FLUSH_CYCLES 1000: HBM write %0d to %0d cycles after the frame's tlast", least, most);
+    $display("FLUSH_CYCLES 1000: last HBM write %0d to %0d cycles after the frame's tlast", least, most);
     if (least >= 0 && least < 1000) tb_error($sformatf("a partial block was written %0d cycles after its record with FLUSH_CYCLES 1,000", least));
     if (most > 1300) tb_error($sformatf("a partial block waited %0d cycles with FLUSH_CYCLES 1,000", most));
     spec_flush_round(0, 4, least, most);
-    $display("FLUSH_CYCLES 0: HBM write %0d to %0d cycles after the frame's tlast", least, most);
+    $display("FLUSH_CYCLES 0: last HBM write %0d to %0d cycles after the frame's tlast", least, most);
     if (most > 300) tb_error($sformatf("a partial block waited %0d cycles with FLUSH_CYCLES 0", most));
 
     u_local.send_pfc(8'h01, one_time(0, 0));
