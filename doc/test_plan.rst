@@ -709,6 +709,15 @@ Not covered yet
 - DRR weights and strict priority are measured only in ``spec_strict_drr``,
   with one frame size and no pause during the release.
 - Functional cover points are not collected yet.
+- Rules of the interface specification with no top-level test: two XOFF
+  changes merged into one PFC frame or held by the 48-cycle spacing, the
+  delay from an ``XOFF`` change to the PFC frame, a received PFC frame
+  loading a timer in the cycle it runs out, ``STRICT`` or ``DRR_QUANTUM``
+  written in mid-round, a frame whose first beat meets a configuration write,
+  a tagged frame with EtherType 0x8808 inside the tag, malformed ``tkeep``,
+  a receive beat after reset that continues a frame, W beats ahead of their
+  AW and interleaved read beats (the HBM slave does neither), and the
+  controller errors that the specification leaves unspecified.
 
 Register tests
 --------------
