@@ -859,11 +859,10 @@ for a PFC frame, its enable vector and times.
        pause their class (``PAUSE``) and count in ``PFC_RX``
      - Receive table order, PFC length and byte 16
    * - ``spec_quanta_zero``
-     - ``QUANTA_STEP`` 0, then a 100-quanta pause of priority 1: the class is
-       still paused 5,000 cycles later and no class 1 frame left. With the
-       step back at 500 the pause falls between 96 and 102 quanta after the
-       write's ``PREADY``
-     - ``quanta_step`` of zero
+     - ``QUANTA_STEP`` writes of 0 and 3 return ``PSLVERR`` and leave 500,
+       and a 100-quanta pause of priority 1 then falls between 96 and 103
+       quanta after its ``tlast``. A write of 4 is taken
+     - ``quanta_step`` floor
    * - ``spec_pause_time_change``
      - Class 2 held XOFF with ``LOCAL_PAUSE_TIME`` 4,096, then 1,024 written
        1,000 cycles after the XOFF frame. The next refresh comes the old half

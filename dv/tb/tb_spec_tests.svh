@@ -420,37 +420,34 @@
     check_idle();
   endtask
 
-  // QUANTA_STEP OF ZERO
-  // No quantum is counted, so a received pause holds until the step returns,
-  // and then runs for the whole of its time.
+  // QUANTA_STEP BELOW 4
+  // Steps of 0 and 3 are refused and leave 500, so a received pause still
+  // runs for its time. A step of 4 is taken.
   task automatic test_spec_quanta_zero();
-    longint loaded;
-    longint ready;
-    real    quantum = quantum_cycles(RATE_100G);
+    logic [31:0] value;
+    longint      loaded;
+    real         quantum = quantum_cycles(RATE_100G);
     start_test();
     shallow_s2l();
     apb_sync();
     send_frames(PORT_SPAN, 3000, 60, 300, 8'h03);
     wait_cycles(1000);
 
-    reg_write(REG_QUANTA_STEP, 32'd0);
-    model.cfg.quanta_step = '0;
-    apb_sync();
+    u_apb.write(REG_QUANTA_STEP, 32'd0, 1'b1);
+    u_apb.write(REG_QUANTA_STEP, 32'd3, 1'b1);
+    reg_read(REG_QUANTA_STEP, value);
+    if (value != 32'd500) tb_error($sformatf("QUANTA_STEP reads %0d after refused writes of 0 and 3", value));
     send_pfc_wait(PORT_LOCAL, 8'h02, one_time(1, 100));
     loaded = u_local.u_src.last_eof;
-    wait_cycles(5000);
-    spec_expect_pause("100-quanta pause with a step of 0", PORT_LOCAL, 8'h02);
-    if (spec_data_starts(PORT_LOCAL, 1, loaded + 40) != 0)
-      tb_error("class 1 left local TX during a pause with a quantum step of 0");
+    while (real'(now) < real'(loaded) + 96.0 * quantum) @(posedge clk);
+    spec_expect_pause("100-quanta pause before its time", PORT_LOCAL, 8'h02);
+    while (real'(now) < real'(loaded) + 103.0 * quantum + 4.0) @(posedge clk);
+    spec_expect_pause("100-quanta pause after its time", PORT_LOCAL, 8'h00);
 
-    reg_write(REG_QUANTA_STEP, 32'd500);
-    model.cfg.quanta_step = QUANTA_STEP_W'(QUANTA_STEP_DEFAULT);
-    apb_sync();
-    ready = u_apb.last_ready_cycle;
-    while (real'(now) < real'(ready) + 96.0 * quantum) @(posedge clk);
-    spec_expect_pause("pause before its 100 quanta after the step returned", PORT_LOCAL, 8'h02);
-    while (real'(now) < real'(ready) + 102.0 * quantum + 4.0) @(posedge clk);
-    spec_expect_pause("pause after its 100 quanta after the step returned", PORT_LOCAL, 8'h00);
+    u_apb.write(REG_QUANTA_STEP, 32'd4);
+    reg_read(REG_QUANTA_STEP, value);
+    if (value != 32'd4) tb_error($sformatf("QUANTA_STEP reads %0d after a write of 4", value));
+    u_apb.write(REG_QUANTA_STEP, 32'd500);
     drain(200_000);
     check_counters();
     check_idle();
