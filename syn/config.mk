@@ -36,6 +36,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL          = $(GTM_ROOT)/syn/pdn.tcl
+
+# The segment manager has 1,900 cells beside eight macros 42 um tall. A core
+# sized for 40% is 64 um high, too low for two rows of macros with halos, and
+# one row is too wide, so the macro placer finds no tiling.
+ifeq ($(DESIGN_NAME),gtm_spill_seg)
+export CORE_UTILIZATION = 15
+endif
 # The units have thousands of pins (four 512-bit streams in gtm_pfc), more
 # than one layer pair holds on a die sized for the cells alone.
 export IO_PLACER_H = M4 M6

@@ -8,6 +8,13 @@ set output_min 50
 # CLOCK
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
+# The spill hand-over block, laid out alone, takes the gated core clock of its
+# parent on a port of its own. That port gets a clock in phase with the core
+# clock, so the paths between the two are timed like paths within one clock.
+if { [llength [get_ports -quiet i_gclk]] } {
+  create_clock -name gated_clock -period $clock_period [get_ports i_gclk]
+}
+
 # PORT DELAY REFERENCE
 # The neighbour that drives or samples a port sits on the same clock tree, so
 # port delays are counted from the clock as it arrives at a flop of this unit
