@@ -61,12 +61,48 @@ final layout are reported by type and layer but do not fail the check (see
 below).
 
 The whole block is far over the 40,000 cells that lay out in reasonable time
-and memory, so we lay it out unit by unit. ``gtm_pfc``, ``gtm_regs`` and both
-variants of ``gtm_adm`` are small enough to lay out whole. ``gtm_sched``
-(about 49,000 cells, most of them its transmit FIFO) and ``gtm_cell`` (about
-150,000 cells and 66 macros as pool B) are laid out at reduced sizes, through
-``FIFO_DEPTH`` and ``NUM_CELLS``. ``gtm_spill`` (about 270,000 cells) is laid
-out by submodule.
+and memory, so we lay it out unit by unit, one layout at a time and none over
+about 50,000 cells:
+
+- ``gtm_pfc``, ``gtm_regs`` and both variants of ``gtm_adm`` are laid out
+  whole.
+- ``gtm_sched`` (about 49,000 cells, most of them its 16-entry transmit FIFO)
+  is laid out with ``FIFO_DEPTH 8``. The depth must be at least the four beats
+  a frame needs in the FIFO before it starts. The reduced depth is for layout
+  only and makes no claim on throughput.
+- ``gtm_cell`` is not laid out. As pool B its size hardly depends on
+  ``NUM_CELLS``, because the two eight-entry bank write queues (543 bits an
+  entry), the 32-entry append FIFO and the reader are the same at every size.
+  Synthesis (``make synth SYN_TOP=gtm_cell``) gives 98,577 cells at
+  ``NUM_CELLS 512`` and 92,065 cells (16,787 flops, four macros) at
+  ``NUM_CELLS 64 FRAME_CELLS 6``, the smallest pool B of the unit testbench.
+- ``gtm_spill`` (about 270,000 cells) is laid out by submodule, each as its own
+  top with its default parameters, which are those of ``gtm_spill``: the
+  packer, write engine, staging buffer, refill engine, hand-over block and
+  segment manager. The tracker (``u_trk``, 59,523 cells) and the unpacker
+  (``u_unpack``, 70,358 cells) are over the limit and have no size
+  parameter, so they are not laid out.
+
+The hand-over block takes the gated clock of ``gtm_spill`` on its own port
+(``i_gclk``). Laid out alone, that port gets a second clock of the same period
+and phase in the SDC, so the paths between the two clocks are timed.
+
+Floorplan and power grid
+------------------------
+
+The core is sized for 40% utilization of cells and macros together, with a
+2 um halo round every macro. The segment manager alone is set to 15%, because
+its 1,900 cells sit beside eight macros 42 um tall, and a core sized for 40%
+is too low for two rows of them and too narrow for one.
+
+The power grid is the platform's (M1 and M2 rails, M5 and M6 straps every
+5.4 um) with one addition in ``syn/pdn.tcl``. A ``fakeram_512x8`` is 4.18 um
+wide, so it can sit between two M5 straps and its M4 rails are then left
+unconnected. The power grid of the segment manager failed this way at 15%,
+on two of its eight macros. Every unrotated macro therefore gets its own M5
+straps every 2.16 um, tied to the core M6 straps. With them, every macro of
+that floorplan has vias from its M4 rails to M5 and from M5 to M6. Units
+without macros get the same grid as before.
 
 Spill engine by submodule
 -------------------------
