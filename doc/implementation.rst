@@ -205,17 +205,25 @@ Marker types             123 end-of-line keep-out, 28 metal spacing, 9
                          width, each on a single net
 =======================  ==================================================
 
-The other units have not been laid out yet. ``gtm_pfc`` has been taken
-through clock tree synthesis (4,536 um2 of cells after placement, no setup or
-hold path under the repair margins). The tracker (``u_trk``, 59,523 cells) and
-the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
-cells the machine can lay out and have no size parameter. The segment manager
-(``make pnr PNR_TOP=gtm_spill_seg``) stops at macro placement, because its
-eight macros with their halos take 3,010 um2 of a 4,109 um2 core sized for 40%
-utilization and the placer finds no tiling for them. At 15% utilization
-(``CORE_UTILIZATION=15`` on the command line) the macros are placed, but the
-power grid fails, because the macro grids of two of the ``u_successor`` macros
-get no strap or via.
+No other unit has finished layout yet. ``gtm_pfc`` passed clock tree
+synthesis and global routing with no setup or hold path under the repair
+margins (4,536 um2 of cells, 917 ps of setup slack after global routing). Its
+first detailed routing was stopped by the system running out of memory in the
+second iteration, at 11.0 GB on four threads beside another large job, and is
+being repeated from the global routing result.
+
+Two earlier attempts on the segment manager (``make pnr
+PNR_TOP=gtm_spill_seg``) failed before placement. At 40% utilization its
+eight macros with their halos take 3,010 um2 of a 4,109 um2 core, and the
+macro placer finds no tiling for them. At 15% the macros are placed, but the
+power grid fails, because two of the ``u_successor`` macros lie between M5
+straps. The floorplan settings above address both, and the segment manager
+is queued for one more attempt with them.
+
+The units not yet laid out are queued in this order: ``gtm_adm`` with
+``DEEP 1``, ``gtm_sched`` with ``FIFO_DEPTH 8``, ``gtm_regs``, then the
+packer, write engine, staging buffer, refill engine, hand-over block and
+segment manager of ``gtm_spill``.
 
 Gate-level simulation
 ---------------------
