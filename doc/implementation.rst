@@ -61,12 +61,48 @@ final layout are reported by type and layer but do not fail the check (see
 below).
 
 The whole block is far over the 40,000 cells that lay out in reasonable time
-and memory, so we lay it out unit by unit. ``gtm_pfc``, ``gtm_regs`` and both
-variants of ``gtm_adm`` are small enough to lay out whole. ``gtm_sched``
-(about 49,000 cells, most of them its transmit FIFO) and ``gtm_cell`` (about
-150,000 cells and 66 macros as pool B) are laid out at reduced sizes, through
-``FIFO_DEPTH`` and ``NUM_CELLS``. ``gtm_spill`` (about 270,000 cells) is laid
-out by submodule.
+and memory, so we lay it out unit by unit, one layout at a time and none over
+about 50,000 cells:
+
+- ``gtm_pfc``, ``gtm_regs`` and both variants of ``gtm_adm`` are laid out
+  whole.
+- ``gtm_sched`` (about 49,000 cells, most of them its 16-entry transmit FIFO)
+  is laid out with ``FIFO_DEPTH 8``. The depth must be at least the four beats
+  a frame needs in the FIFO before it starts. The reduced depth is for layout
+  only and makes no claim on throughput.
+- ``gtm_cell`` is not laid out. As pool B its size hardly depends on
+  ``NUM_CELLS``, because the two eight-entry bank write queues (543 bits an
+  entry), the 32-entry append FIFO and the reader are the same at every size.
+  Synthesis (``make synth SYN_TOP=gtm_cell``) gives 98,577 cells at
+  ``NUM_CELLS 512`` and 92,065 cells (16,787 flops, four macros) at
+  ``NUM_CELLS 64 FRAME_CELLS 6``, the smallest pool B of the unit testbench.
+- ``gtm_spill`` (about 270,000 cells) is laid out by submodule, each as its own
+  top with its default parameters, which are those of ``gtm_spill``: the
+  packer, write engine, staging buffer, refill engine, hand-over block and
+  segment manager. The tracker (``u_trk``, 59,523 cells) and the unpacker
+  (``u_unpack``, 70,358 cells) are over the limit and have no size
+  parameter, so they are not laid out.
+
+The hand-over block takes the gated clock of ``gtm_spill`` on its own port
+(``i_gclk``). Laid out alone, that port gets a second clock of the same period
+and phase in the SDC, so the paths between the two clocks are timed.
+
+Floorplan and power grid
+------------------------
+
+The core is sized for 40% utilization of cells and macros together, with a
+2 um halo round every macro. The segment manager alone is set to 15%, because
+its 1,900 cells sit beside eight macros 42 um tall, and a core sized for 40%
+is too low for two rows of them and too narrow for one.
+
+The power grid is the platform's (M1 and M2 rails, M5 and M6 straps every
+5.4 um) with one addition in ``syn/pdn.tcl``. A ``fakeram_512x8`` is 4.18 um
+wide, so it can sit between two M5 straps and its M4 rails are then left
+unconnected. The power grid of the segment manager failed this way at 15%,
+on two of its eight macros. Every unrotated macro therefore gets its own M5
+straps every 2.16 um, tied to the core M6 straps. With them, every macro of
+that floorplan has vias from its M4 rails to M5 and from M5 to M6. Units
+without macros get the same grid as before.
 
 Spill engine by submodule
 -------------------------
@@ -169,17 +205,25 @@ Marker types             123 end-of-line keep-out, 28 metal spacing, 9
                          width, each on a single net
 =======================  ==================================================
 
-The other units have not been laid out yet. ``gtm_pfc`` has been taken
-through clock tree synthesis (4,536 um2 of cells after placement, no setup or
-hold path under the repair margins). The tracker (``u_trk``, 59,523 cells) and
-the unpacker (``u_unpack``, 70,358 cells) of ``gtm_spill`` are over the 50,000
-cells the machine can lay out and have no size parameter. The segment manager
-(``make pnr PNR_TOP=gtm_spill_seg``) stops at macro placement, because its
-eight macros with their halos take 3,010 um2 of a 4,109 um2 core sized for 40%
-utilization and the placer finds no tiling for them. At 15% utilization
-(``CORE_UTILIZATION=15`` on the command line) the macros are placed, but the
-power grid fails, because the macro grids of two of the ``u_successor`` macros
-get no strap or via.
+No other unit has finished layout yet. ``gtm_pfc`` passed clock tree
+synthesis and global routing with no setup or hold path under the repair
+margins (4,536 um2 of cells, 917 ps of setup slack after global routing). Its
+first detailed routing was stopped by the system running out of memory in the
+second iteration, at 11.0 GB on four threads beside another large job, and is
+being repeated from the global routing result.
+
+Two earlier attempts on the segment manager (``make pnr
+PNR_TOP=gtm_spill_seg``) failed before placement. At 40% utilization its
+eight macros with their halos take 3,010 um2 of a 4,109 um2 core, and the
+macro placer finds no tiling for them. At 15% the macros are placed, but the
+power grid fails, because two of the ``u_successor`` macros lie between M5
+straps. The floorplan settings above address both, and the segment manager
+is queued for one more attempt with them.
+
+The units not yet laid out are queued in this order: ``gtm_adm`` with
+``DEEP 1``, ``gtm_sched`` with ``FIFO_DEPTH 8``, ``gtm_regs``, then the
+packer, write engine, staging buffer, refill engine, hand-over block and
+segment manager of ``gtm_spill``.
 
 Gate-level simulation
 ---------------------
