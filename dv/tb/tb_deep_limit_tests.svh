@@ -1,29 +1,36 @@
   // POOL B CLAIMS AT THE RESERVE FLOOR
 
-  localparam int CLAIM_WINDOW = 8;     // staleness of o_avail_cells, cycles
-  localparam int CLAIM_MATCH = 16;     // o_pb_resv rise to the writer-1 SOF of its drain-through frame
+  localparam int CLAIM_WINDOW = 8;       // staleness of o_avail_cells, cycles
+  localparam int CLAIM_MATCH = 400;      // o_pb_resv rise to the writer-1 SOF of its drain-through frame
   localparam int CLAIM_LEAST_CELLS = 9;  // one refill read reserves 8
+  localparam int CLAIM_LAG = 3;          // writer-1 SOF of an idle writer to its o_pb_resv rise
+  localparam int GUARANTEE_CAP = 152;
+  localparam int ADMISSION_CLAIM = MAX_FRAME_CELLS + 1;  // a maximum frame and a join cell
+  localparam int DRAIN_ROOM = 13;        // cells a drain-through frame leaves in the spill unit's view
+  localparam int JUMBO_CELLS = 128;      // admission starts counted as maximum frames
 
   typedef struct {
     longint cycle;
     int     cls;
     int     cells;
-    int     avail_before;  // o_avail_cells in the cycle before the claim
+    int     drain_cells;  // part of an o_pb_resv rise taken by a drain-through frame
     bit     matched;
   } claim_t;
 
   bit     claims_on = 1'b0;
   longint claims_start = 0;
   int     claim_resv_prev = 0;
-  int     claim_avail_prev = 0;
   int     avail_log[$];       // o_avail_cells of every cycle from claims_start
   claim_t resv_rises[$];      // o_pb_resv rises not yet classified
+  claim_t writer1_starts[$];  // writer-1 SOFs waiting for their rise
   claim_t admission_claims[$];
   claim_t drain_claims[$];
   claim_t guarantee_claims[$];
   int     least_free_less_resv = 1 << 30;
   longint free_below_resv = 0;
   int     drain_delay_most = 0;
+  int     appended[NUM_CLASSES];  // writer-1 appends per class since clear_claims
+  bit     claims_trace = 1'b0;
 
   // Client length from the testbench header in the first beat of a frame
   function automatic int beat_frame_len(logic [DATA_W-1:0] data);
@@ -35,6 +42,7 @@
   function automatic void clear_claims();
     avail_log.delete();
     resv_rises.delete();
+    writer1_starts.delete();
     admission_claims.delete();
     drain_claims.delete();
     guarantee_claims.delete();
@@ -43,56 +51,97 @@
     drain_delay_most = 0;
     claims_start = now;
     claim_resv_prev = gtm_pool_probe_pkg::resv_now;
-    claim_avail_prev = gtm_pool_probe_pkg::avail_now;
+    foreach (appended[c]) appended[c] = 0;
   endfunction
 
-  // A rise of o_pb_resv is a drain-through claim when a writer-1 frame of that
-  // many cells starts within CLAIM_MATCH cycles, and otherwise a guarantee
-  // claim. A refill frame starts against its read's reservation and brings no
-  // rise, and a read alone brings 8 cells.
+  // A rise of o_pb_resv is a drain-through claim when a writer-1 frame of at
+  // least that many cells less one read starts within CLAIM_MATCH cycles, and
+  // otherwise a guarantee claim. A frame takes the unmatched rise closest to
+  // its size up to CLAIM_LAG cycles after its SOF, because an idle writer 1
+  // starts the frame before the rise shows and a busy one starts it long
+  // after. What a matched rise holds beyond its frame is a guarantee claim
+  // made in the same cycle. A refill frame starts against
+  // its read's reservation and brings no rise, and a read alone brings 8 cells.
   function automatic void classify_rises(bit flush);
     while (resv_rises.size() > 0 && (flush || now - resv_rises[0].cycle > CLAIM_MATCH)) begin
       claim_t rise = resv_rises.pop_front();
-      if (rise.matched) drain_claims.push_back(rise);
-      else guarantee_claims.push_back(rise);
+      claim_t part = rise;
+      if (rise.matched) begin
+        part.cells = rise.drain_cells;
+        drain_claims.push_back(part);
+      end
+      if (rise.cells - rise.drain_cells >= CLAIM_LEAST_CELLS) begin
+        part.cells = rise.cells - rise.drain_cells;
+        part.cls = -1;
+        guarantee_claims.push_back(part);
+      end
     end
   endfunction
 
-  // Sampled at the falling edge, after the probe has taken the rising edge
+  // Sampled at the falling edge, after the probe has taken the rising edge.
+  // The locals are assigned, not initialized, because an initializer in a
+  // static block runs once at time zero.
   always @(negedge clk) begin
+    int     avail;
+    int     resv;
+    int     free_less;
+    int     best;
+    claim_t start;
+    if (rst_n && dut.pb_wr1_append.valid) appended[dut.pb_wr1_append.cls]++;
     if (rst_n && claims_on) begin
-      int avail = gtm_pool_probe_pkg::avail_now;
-      int resv = gtm_pool_probe_pkg::resv_now;
-      int free_less = gtm_pool_probe_pkg::free_now - resv;
+      avail = gtm_pool_probe_pkg::avail_now;
+      resv = gtm_pool_probe_pkg::resv_now;
+      free_less = gtm_pool_probe_pkg::free_now - resv;
       avail_log.push_back(avail);
       if (free_less < least_free_less_resv) least_free_less_resv = free_less;
       if (free_less < 0) free_below_resv++;
 
       // Admission claim: a writer-0 SOF reserves a maximum frame
       if (dut.pb_wr0_valid && dut.pb_wr0_beat.sof)
-        admission_claims.push_back('{now, int'(dut.pb_wr0_beat.cls), MAX_FRAME_CELLS, claim_avail_prev, 1'b0});
+        admission_claims.push_back('{now, int'(dut.pb_wr0_beat.cls), cells_of(beat_frame_len(dut.pb_wr0_beat.data)),
+                                     0, 1'b0});
 
       // Spill unit claims
       if (resv - claim_resv_prev >= CLAIM_LEAST_CELLS)
-        resv_rises.push_back('{now, -1, resv - claim_resv_prev, claim_avail_prev, 1'b0});
+        resv_rises.push_back('{now, -1, resv - claim_resv_prev, 0, 1'b0});
+      if (claims_trace && resv != claim_resv_prev)
+        $display("[%0d] o_pb_resv %0d to %0d, o_avail_cells %0d", now, claim_resv_prev, resv, avail);
+      if (claims_trace && dut.pb_wr0_valid && dut.pb_wr0_beat.sof)
+        $display("[%0d] writer 0 SOF class %0d, %0d bytes", now, dut.pb_wr0_beat.cls,
+                 beat_frame_len(dut.pb_wr0_beat.data));
       if (dut.pb_wr1_valid && dut.pb_wr1_ready && dut.pb_wr1_beat.sof) begin
-        claim_t start;
         start = '{now, int'(dut.pb_wr1_beat.cls), cells_of(beat_frame_len(dut.pb_wr1_beat.data)), 0, 1'b0};
+        if (claims_trace)
+          $display("[%0d] writer 1 SOF class %0d, %0d bytes", now, start.cls, beat_frame_len(dut.pb_wr1_beat.data));
+        if (start.cells >= CLAIM_LEAST_CELLS) writer1_starts.push_back(start);
+      end
+
+      // Writer-1 starts take their rise once it can show
+      while (writer1_starts.size() > 0 && now - writer1_starts[0].cycle > CLAIM_LAG) begin
+        start = writer1_starts.pop_front();
+        best = -1;
         foreach (resv_rises[i]) begin
           if (!resv_rises[i].matched && resv_rises[i].cells >= start.cells - CLAIM_LEAST_CELLS
-              && resv_rises[i].cells <= start.cells + CLAIM_LEAST_CELLS) begin
-            resv_rises[i].matched = 1'b1;
-            resv_rises[i].cls = start.cls;
-            if (int'(now - resv_rises[i].cycle) > drain_delay_most) drain_delay_most = int'(now - resv_rises[i].cycle);
-            break;
-          end
+              && resv_rises[i].cycle <= start.cycle + CLAIM_LAG
+              && (best < 0 || distance(resv_rises[i].cells, start.cells) < distance(resv_rises[best].cells, start.cells)))
+            best = i;
+        end
+        if (best >= 0) begin
+          resv_rises[best].matched = 1'b1;
+          resv_rises[best].cls = start.cls;
+          resv_rises[best].drain_cells = (start.cells < resv_rises[best].cells) ? start.cells : resv_rises[best].cells;
+          if (int'(start.cycle - resv_rises[best].cycle) > drain_delay_most)
+            drain_delay_most = int'(start.cycle - resv_rises[best].cycle);
         end
       end
       classify_rises(1'b0);
       claim_resv_prev = resv;
-      claim_avail_prev = avail;
     end
   end
+
+  function automatic int distance(int a, int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
 
   function automatic int logged_avail(longint cycle);
     longint index = cycle - claims_start - 1;
@@ -101,61 +150,76 @@
   endfunction
 
   // Windows with a guarantee claim, a drain-through claim and an admission
-  // start within CLAIM_WINDOW cycles, with pool B below one maximum frame over
-  // RESERVE_CELLS just before the first of them. Returns the number found and
-  // prints the first one, or the closest approach when there is none.
-  function automatic int report_windows(string label);
-    int     found = 0;
-    int     best_spread = 1 << 30;
-    string  best = "none";
-    int     next_drain = 0;
-    int     next_admission = 0;
+  // start within CLAIM_WINDOW cycles, with o_avail_cells under RESERVE_CELLS
+  // and one maximum frame just before the first of them. With one_beat set a
+  // window also needs a one-beat admission start and a maximum-frame start in
+  // the same span. A window separates the guarantee rules when a guarantee of
+  // GUARANTEE_CAP cells, with the drain-through frame still fitting, would
+  // leave less than zero after the other claims. Returns the number of windows.
+  function automatic int report_windows(string label, bit one_beat, output int separating);
+    int    found = 0;
+    int    best_spread = 1 << 30;
+    int    least_after = 1 << 30;
+    string best = "none";
+    separating = 0;
     foreach (guarantee_claims[g]) begin
       claim_t guarantee = guarantee_claims[g];
-      while (next_drain < drain_claims.size()
-             && drain_claims[next_drain].cycle < guarantee.cycle - 4 * CLAIM_WINDOW) next_drain++;
-      while (next_admission < admission_claims.size()
-             && admission_claims[next_admission].cycle < guarantee.cycle - 4 * CLAIM_WINDOW) next_admission++;
-      for (int d = next_drain; d < drain_claims.size()
-           && drain_claims[d].cycle <= guarantee.cycle + 4 * CLAIM_WINDOW; d++) begin
-        for (int a = next_admission; a < admission_claims.size()
-             && admission_claims[a].cycle <= guarantee.cycle + 4 * CLAIM_WINDOW; a++) begin
-          claim_t drain = drain_claims[d];
-          claim_t admission = admission_claims[a];
-          longint window_start = guarantee.cycle;
-          longint window_end = guarantee.cycle;
-          int     avail_start;
-          int     least = 1 << 30;
-          int     spread;
-          string  text;
-          if (drain.cycle < window_start) window_start = drain.cycle;
-          if (admission.cycle < window_start) window_start = admission.cycle;
-          if (drain.cycle > window_end) window_end = drain.cycle;
-          if (admission.cycle > window_end) window_end = admission.cycle;
-          spread = int'(window_end - window_start);
-          avail_start = logged_avail(window_start);
-          for (longint t = window_start; t <= window_end + CLAIM_WINDOW; t++)
-            if (logged_avail(t + 1) < least) least = logged_avail(t + 1);
-          text = $sformatf("guarantee claim of %0d cells at cycle %0d, drain-through claim of %0d cells (class %0d) at cycle %0d, admission start of class %0d at cycle %0d, o_avail_cells %0d before it and least %0d after",
-                           guarantee.cells, guarantee.cycle, drain.cells, drain.cls, drain.cycle, admission.cls,
-                           admission.cycle, avail_start, least);
-          if (spread <= CLAIM_WINDOW && avail_start < RESERVE_CELLS_LEAST + MAX_FRAME_CELLS) begin
-            if (found == 0) $display("%s: first window: %s", label, text);
-            found++;
-          end else if (spread < best_spread && avail_start < RESERVE_CELLS_LEAST + MAX_FRAME_CELLS) begin
-            best_spread = spread;
-            best = $sformatf("%0d cycles apart: %s", spread, text);
-          end
+      foreach (drain_claims[d]) begin
+        claim_t drain = drain_claims[d];
+        longint window_start;
+        longint window_end;
+        int     avail_start;
+        int     least = 1 << 30;
+        int     spread;
+        int     jumbos = 0;
+        int     one_beats = 0;
+        int     admissions = 0;
+        int     first_admission = -1;
+        string  text;
+        if (drain.cycle < guarantee.cycle - CLAIM_WINDOW || drain.cycle > guarantee.cycle + CLAIM_WINDOW) continue;
+        window_start = (drain.cycle < guarantee.cycle) ? drain.cycle : guarantee.cycle;
+        window_end = (drain.cycle > guarantee.cycle) ? drain.cycle : guarantee.cycle;
+        foreach (admission_claims[a]) begin
+          if (admission_claims[a].cycle < window_end - CLAIM_WINDOW) continue;
+          if (admission_claims[a].cycle > window_start + CLAIM_WINDOW) break;
+          admissions++;
+          if (first_admission < 0) first_admission = a;
+          if (admission_claims[a].cells == 1) one_beats++;
+          if (admission_claims[a].cells >= JUMBO_CELLS) jumbos++;
+          if (admission_claims[a].cycle < window_start) window_start = admission_claims[a].cycle;
+          if (admission_claims[a].cycle > window_end) window_end = admission_claims[a].cycle;
+        end
+        if (admissions == 0) continue;
+        spread = int'(window_end - window_start);
+        avail_start = logged_avail(window_start);
+        for (longint t = window_start; t <= window_end + CLAIM_WINDOW; t++)
+          if (logged_avail(t + 1) < least) least = logged_avail(t + 1);
+        text = $sformatf("guarantee claim of %0d cells at cycle %0d, drain-through claim of %0d cells (class %0d) at cycle %0d, %0d admission starts from cycle %0d (class %0d, %0d one-beat, %0d maximum), o_avail_cells %0d before the first and least %0d after",
+                         guarantee.cells, guarantee.cycle, drain.cells, drain.cls, drain.cycle, admissions,
+                         admission_claims[first_admission].cycle, admission_claims[first_admission].cls,
+                         one_beats, jumbos, avail_start, least);
+        if (avail_start >= RESERVE_CELLS_LEAST + MAX_FRAME_CELLS) continue;
+        if (spread <= CLAIM_WINDOW && (!one_beat || (one_beats > 0 && jumbos > 0))) begin
+          if (found == 0) $display("%s: first window: %s", label, text);
+          found++;
+          if (least < least_after) least_after = least;
+          if (avail_start - GUARANTEE_CAP >= drain.cells + DRAIN_ROOM
+              && avail_start - GUARANTEE_CAP - drain.cells - ADMISSION_CLAIM < 0)
+            separating++;
+        end else if (spread < best_spread) begin
+          best_spread = spread;
+          best = $sformatf("%0d cycles apart: %s", spread, text);
         end
       end
     end
     if (found == 0) $display("%s: no window; closest near the floor %s", label, best);
+    else
+      $display("%s: %0d windows, least o_avail_cells %0d in them; in %0d of them a guarantee of %0d cells would have left o_avail_cells below zero",
+               label, found, least_after, separating, GUARANTEE_CAP);
     report_claim_gaps(label);
     return found;
   endfunction
 
-  // The spill unit decides staged frames one after another, so the least
-  // gaps between its two kinds of large claim bound how close they can fall
   function automatic void report_claim_gaps(string label);
     longint after_guarantee = 1 << 30;
     longint after_drain = 1 << 30;
@@ -179,100 +243,190 @@
              label, guarantee_cells, after_guarantee, drain_cells, after_drain);
   endfunction
 
-  // M4: pool B is held near RESERVE_CELLS by a paused class whose frames
-  // stay in pool B, raised step by step, while classes 1, 2 and 5 arrive at
-  // line rate and drain. A SOF that finds pool B short spills its class.
-  // Class 1 sends jumbo frames with the smallest refill target, so a spilled
-  // one usually fails the drain test and its ring takes data with a large
-  // guarantee. Spilled frames of classes 2 and 5 usually drain through, and
-  // every SOF that does not spill starts in pool B.
-  task automatic test_deep_m4_window();
-    int     rounds = 10;
-    int     frames = 120;
-    int     hold_step = 20;
-    int     hold_first = 3300;
-    int     windows;
+  // Queues frames on the far extender one after another, in this order
+  task automatic queue_in_order(gtm_frame frames[$]);
+    foreach (frames[i]) begin
+      u_span.queue_frame(frames[i]);
+      while (u_span.gen_q[frames[i].prio].size() > 0) @(posedge clk);
+    end
+  endtask
+
+  // CLAIMS AT THE FLOOR
+  // Pool B is held near RESERVE_CELLS by class 0, paused, whose level is
+  // steered before every attempt. An attempt sends, back to back, a class 2
+  // maximum frame, a 60-byte frame of a paused claimant class, a class 2 frame
+  // of 4,400 to 5,000 bytes and a class 5 maximum frame (with one_beat set,
+  // one or two one-beat class 5 frames ahead of it). Classes 2 and the claimants
+  // spill every frame (SPILL_CELLS 0). Class 2's ring stays caught up, so its
+  // frames drain through, and the claimant's ring is empty, so the claimant
+  // frame, which may not drain through while its class is paused, is the
+  // ring's first data. Staging keeps the claimant frame until the first class
+  // 2 frame has left for writer 1, about 150 cycles, and the second class 2
+  // frame is sized so that its EOF, and the class 5 start behind it, arrive
+  // at about that time.
+  localparam int FLOOR_TARGET = 350;  // o_avail_cells wanted at the class 5 start
+  localparam int FLOOR_CLAIMANTS[4] = '{1, 3, 4, 6};
+  localparam int FLOOR_HOLD_FIRST = 3300;
+
+  int floor_sent[NUM_CLASSES];
+
+  task automatic floor_pause(int cls, int quanta);
+    u_local.send_pfc(8'(1 << cls), one_time(cls, quanta));
+  endtask
+
+  // Class 0 filler frames raise the level, short releases lower it
+  task automatic floor_steer(int error);
+    if (error > 12) begin
+      while (error > 0) begin
+        int cells = (error > MAX_FRAME_CELLS - 1) ? MAX_FRAME_CELLS - 1 : error;
+        u_span.queue_frame(new_frame(DIR_S2L, (cells * BEAT_BYTES > 60) ? cells * BEAT_BYTES - 4 : 60, 0));
+        error -= cells;
+      end
+      while (u_span.pending() > 0) wait_cycles(10);
+      wait_cycles(100);
+    end else if (error < -12) begin
+      int target = int'(dut.pb_class_cells[0]) + error;
+      longint start = now;
+      floor_pause(0, 0);
+      while (int'(dut.pb_class_cells[0]) > target && now - start < 2000) @(posedge clk);
+      floor_pause(0, 65535);
+      wait_cycles(300);
+    end
+  endtask
+
+  task automatic claims_at_floor(string label, bit one_beat, int attempts, output int windows,
+                                 output int separating);
     longint last_refresh;
-    longint spilled[NUM_CLASSES];
-    void'($value$plusargs("ROUNDS=%d", rounds));
-    void'($value$plusargs("FRAMES=%d", frames));
-    void'($value$plusargs("HOLD_FIRST=%d", hold_first));
-    void'($value$plusargs("HOLD_STEP=%d", hold_step));
+    int     target = FLOOR_TARGET;
+    int     drain_least = 4400;
+    int     drain_most = 5000;
+    int     one_beat_most = 2;
+    int     offset = -150;  // class 5 start level less the idle level, learned
+    int     spilled5 = 0;
+    int     hits = 0;
+    bit     trace = $test$plusargs("FLOOR_TRACE");
+    claims_trace = $test$plusargs("CLAIMS_TRACE");
+    void'($value$plusargs("FLOOR_TARGET=%d", target));
+    void'($value$plusargs("DRAIN_LEAST=%d", drain_least));
+    void'($value$plusargs("DRAIN_MOST=%d", drain_most));
+    void'($value$plusargs("ONE_BEAT_MOST=%d", one_beat_most));
     deep_setup();
     reg_write(REG_RESERVE_CELLS, 32'(RESERVE_CELLS_LEAST));
     model.cfg.spill.reserve_cells = CELL_CNT_W'(RESERVE_CELLS_LEAST);
     set_spill_cells(0, 4000, REFILL_CELLS_LEAST);
-    set_spill_cells(1, REFILL_CELLS_LEAST + 32, REFILL_CELLS_LEAST);
+    set_spill_cells(2, 0, REFILL_CELLS_LEAST);
+    set_spill_cells(5, 4000, REFILL_CELLS_LEAST);
+    foreach (FLOOR_CLAIMANTS[i]) set_spill_cells(FLOOR_CLAIMANTS[i], 0, REFILL_CELLS_LEAST);
     apb_sync();
-    gtm_pool_probe_pkg::clear();
-    gtm_pool_probe_pkg::collect = 1'b1;
-    @(negedge clk);
-    clear_claims();
-    claims_on = 1'b1;
+    foreach (floor_sent[c]) floor_sent[c] = 0;
 
-    // Class 0 fills pool B under a pause
-    u_local.send_pfc(8'h01, one_time(0, 65535));
+    // Class 0 and the claimants paused, class 0 fills pool B
+    floor_pause(0, 65535);
+    foreach (FLOOR_CLAIMANTS[i]) floor_pause(FLOOR_CLAIMANTS[i], 65535);
     last_refresh = now;
     wait_cycles(300);
-    while (int'(dut.pb_class_cells[0]) < hold_first && !dut.spill_mode[0]) begin
+    while (int'(dut.pb_class_cells[0]) < FLOOR_HOLD_FIRST) begin
       u_span.queue_frame(new_frame(DIR_S2L, 4000, 0));
       while (u_span.pending() > 0) wait_cycles(20);
       wait_cycles(20);
     end
     wait_cycles(1000);
+    gtm_pool_probe_pkg::clear();
+    gtm_pool_probe_pkg::collect = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    clear_claims();
+    claims_on = 1'b1;
 
-    // Class 0 held a step higher every round, under line-rate traffic of classes 1, 2 and 5
-    for (int round = 0; round < rounds; round++) begin
-      int hold = hold_first + round * hold_step;
-      while (int'(dut.pb_class_cells[0]) < hold && !dut.spill_mode[0]) begin
-        u_span.queue_frame(new_frame(DIR_S2L, 64 * hold_step - 10, 0));
-        while (u_span.pending() > 0) wait_cycles(20);
-        wait_cycles(20);
-      end
-      for (int i = 0; i < frames; i++) begin
-        case ($urandom_range(2))
-          0: u_span.queue_frame(new_frame(DIR_S2L, MAX_FRAME_BYTES, 1));
-          1: u_span.queue_frame(new_frame(DIR_S2L, $urandom_range(2000, MAX_FRAME_BYTES), 2));
-          default: u_span.queue_frame(new_frame(DIR_S2L, random_length(60, MAX_FRAME_BYTES), 5));
-        endcase
-      end
-      while (u_span.pending() > 0) begin
+    for (int attempt = 0; attempt < attempts; attempt++) begin
+      int       claimant = FLOOR_CLAIMANTS[attempt % 4];
+      int       idle;
+      int       level = -1;
+      int       drain_len = $urandom_range(drain_least, drain_most);
+      int       first_admission;
+      gtm_frame frames[$];
+
+      if (now - last_refresh > PAUSE_REFRESH_CYCLES) begin
+        floor_pause(0, 65535);
+        foreach (FLOOR_CLAIMANTS[i]) floor_pause(FLOOR_CLAIMANTS[i], 65535);
+        last_refresh = now;
         wait_cycles(100);
-        if (now - last_refresh > PAUSE_REFRESH_CYCLES) begin
-          u_local.send_pfc(8'h01, one_time(0, 65535));
-          last_refresh = now;
-        end
       end
-      $display("deep m4 window: class 0 holds %0d cells (spilling %0b), pool B least o_avail_cells %0d so far",
-               dut.pb_class_cells[0], dut.spill_mode[0], gtm_pool_probe_pkg::least_avail);
+
+      // The claimant's ring must hold nothing, so a short release lets it drain
+      if (appended[claimant] != floor_sent[claimant]) begin
+        longint start = now;
+        floor_pause(claimant, 0);
+        while (appended[claimant] != floor_sent[claimant] && now - start < 20_000) @(posedge clk);
+        floor_pause(claimant, 65535);
+        wait_cycles(200);
+      end
+
+      idle = gtm_pool_probe_pkg::avail_now;
+      floor_steer(idle - (target - offset));
+      idle = gtm_pool_probe_pkg::avail_now;
+
+      first_admission = admission_claims.size();
+      frames.push_back(new_frame(DIR_S2L, MAX_FRAME_BYTES, 2));
+      frames.push_back(new_frame(DIR_S2L, 60, claimant));
+      frames.push_back(new_frame(DIR_S2L, drain_len, 2));
+      if (one_beat)
+        for (int i = $urandom_range(1, one_beat_most); i > 0; i--) frames.push_back(new_frame(DIR_S2L, 60, 5));
+      frames.push_back(new_frame(DIR_S2L, MAX_FRAME_BYTES, 5));
+      queue_in_order(frames);
+      floor_sent[claimant]++;
+      while (u_span.pending() > 0) wait_cycles(10);
+      wait_cycles(400);
+
+      // Level at the class 5 maximum frame, or none when it spilled
+      for (int i = first_admission; i < admission_claims.size(); i++)
+        if (admission_claims[i].cls == 5 && admission_claims[i].cells >= JUMBO_CELLS)
+          level = logged_avail(admission_claims[i].cycle);
+      if (level < 0) begin
+        spilled5++;
+        offset -= 40;
+      end else begin
+        offset += (level - idle - offset) / 2;
+        if (level < RESERVE_CELLS_LEAST + MAX_FRAME_CELLS) hits++;
+      end
+      if (trace)
+        $display("%s: attempt %0d claimant %0d, drain-through frame %0d bytes, idle o_avail_cells %0d, class 5 start at %0d, offset %0d, %0d guarantee and %0d drain-through claims so far",
+                 label, attempt, claimant, drain_len, idle, level, offset, guarantee_claims.size(), drain_claims.size());
     end
-    wait_cycles(2000);
+    wait_cycles(100);
     claims_on = 1'b0;
     classify_rises(1'b1);
 
-    $display("deep m4 window: RESERVE_CELLS %0d, class 1 REFILL_CELLS %0d, %0d guarantee claims, %0d drain-through claims (SOF at most %0d cycles after the claim), %0d admission starts",
-             RESERVE_CELLS_LEAST, REFILL_CELLS_LEAST, guarantee_claims.size(), drain_claims.size(), drain_delay_most,
-             admission_claims.size());
-    windows = report_windows("deep m4 window");
-    $display("deep m4 window: %0d windows within %0d cycles near the floor; least o_avail_cells %0d, %0d cycles below zero; least free cells less o_pb_resv %0d, %0d cycles below zero",
-             windows, CLAIM_WINDOW, gtm_pool_probe_pkg::least_avail, gtm_pool_probe_pkg::below_zero,
+    $display("%s: RESERVE_CELLS %0d, %0d attempts, class 5 started in pool B under RESERVE_CELLS and one maximum frame in %0d and spilled in %0d; %0d guarantee claims, %0d drain-through claims (SOF at most %0d cycles after the claim), %0d admission starts",
+             label, RESERVE_CELLS_LEAST, attempts, hits, spilled5, guarantee_claims.size(), drain_claims.size(),
+             drain_delay_most, admission_claims.size());
+    windows = report_windows(label, one_beat, separating);
+    $display("%s: window reached %0d times within %0d cycles near the floor; least o_avail_cells %0d, %0d cycles below zero; least free cells less o_pb_resv %0d, %0d cycles below zero",
+             label, windows, CLAIM_WINDOW, gtm_pool_probe_pkg::least_avail, gtm_pool_probe_pkg::below_zero,
              least_free_less_resv, free_below_resv);
-    for (int c = 0; c < NUM_CLASSES; c++) read_class_counter(CNT_SPILL_FRAMES, c, spilled[c]);
-    $display("deep m4 window: frames spilled per class %0d %0d %0d %0d %0d %0d %0d %0d", spilled[0], spilled[1],
-             spilled[2], spilled[3], spilled[4], spilled[5], spilled[6], spilled[7]);
-    if (windows == 0) tb_error("the M4 window was not reached");
-    if (guarantee_claims.size() == 0) tb_error("no guarantee claim seen");
+    if (windows == 0) tb_error("the window was not reached");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
     if (free_below_resv != 0) tb_error("pool B free cells fell below the spill unit's reservation");
     gtm_pool_probe_pkg::collect = 1'b0;
 
-    u_local.send_pfc(8'h01, one_time(0, 0));
+    floor_pause(0, 0);
+    foreach (FLOOR_CLAIMANTS[i]) floor_pause(FLOOR_CLAIMANTS[i], 0);
     drain(400_000);
-    print_hbm("deep m4 window");
+    print_hbm(label);
     expect_no_seg_drop();
     check_class_counters(1'b1);
     check_counters();
     check_idle();
+  endtask
+
+  // M4: a ring's first data, an admission start and a drain-through frame in
+  // one window near the floor
+  task automatic test_deep_m4_window();
+    int attempts = 80;
+    int windows;
+    int separating;
+    void'($value$plusargs("ATTEMPTS=%d", attempts));
+    claims_at_floor("deep m4 window", 1'b0, attempts, windows, separating);
   endtask
 
   // LINE RATE AT 100 KM
