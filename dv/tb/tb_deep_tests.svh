@@ -451,8 +451,16 @@
   // guarantee has no free cells behind it. With race set, the targets leave
   // class 5 starting with o_avail_cells close to RESERVE_CELLS, so refill
   // reads issued in the cycles before its reservation shows can overlap it.
+  // In race mode the refill targets leave pool B just above the floor once
+  // the four classes sit at them, and class 5 frames are sent only while
+  // o_avail_cells lies in a narrow band over RESERVE_CELLS with refill reads
+  // outstanding, so that most of them start within R5_RACE_MARGIN of the floor.
   localparam int R5_RESERVE = RESERVE_CELLS_LEAST;
   localparam int R5_RACE_MARGIN = 16;  // two refill reads
+  localparam int R5_RACE_LEAST = 5;    // close starts a race run must reach
+  localparam int R5_RACE_CYCLES = 300_000;
+  localparam int R5_STEER_CYCLES = 2000;   // out of the band this long before class 4 steers
+  localparam int R5_STEER_RELEASE = 100;
 
   task automatic test_deep_r5_reserve(bit full, bit race);
     int     starts = 0;
@@ -470,6 +478,8 @@
     int     release_max = 300;
     int     hold_max = 3000;
     int     stall = 0;
+    int     band_low = R5_RESERVE + 5;
+    int     band_high = R5_RESERVE + 14;
     longint last_refresh;
     spill = 917;
     if (full) begin
@@ -477,10 +487,12 @@
       spill  = 1040;
     end
     if (race) begin
-      refill      = 905;
-      spill       = 929;
+      refill      = 945;
+      spill       = 969;
       release_max = 600;
     end
+    void'($value$plusargs("R5_BAND_LOW=%d", band_low));
+    void'($value$plusargs("R5_BAND_HIGH=%d", band_high));
     void'($value$plusargs("R5_REFILL=%d", refill));
     void'($value$plusargs("R5_SPILL=%d", spill));
     void'($value$plusargs("R5_JUMBOS=%d", jumbos));
@@ -508,12 +520,14 @@
 
     // Class 5 jumbo frames among theirs, with pool-B SOFs of class 5 seen
     // at the pool's writer 0
-    for (int i = 0; i < jumbos; i++) begin
+    for (int i = 0; i < jumbos && !race; i++) begin
       u_span.queue_frame(new_frame(DIR_S2L, MAX_FRAME_BYTES, 5));
       send_frames(PORT_SPAN, 3, 1000, 4000, 8'h0F);
     end
     gtm_pool_probe_pkg::clear();
     gtm_pool_probe_pkg::collect = 1'b1;
+    if (race) r5_race_starts(jumbos, release_max, hold_max, band_low, band_high, starts, starts_refilling,
+                             starts_short, starts_close, least_short, clean_below, entries5, spilling5);
 
     // With R5_STALL set, classes 0 to 3 are released into a slow local TX
     // instead. A paused class refills only up to its guarantee, so only
@@ -563,9 +577,10 @@
              clean_below, spilled5, entries5);
     if (!full && starts_short == 0)
       tb_error("no class 5 frame started in pool B with refill reads outstanding and pool B short");
-    if (race && starts_close == 0)
-      tb_error($sformatf("no class 5 frame started in pool B with refill reads outstanding and o_avail_cells within %0d cells of RESERVE_CELLS",
-                         R5_RACE_MARGIN));
+    if (race && starts_close < R5_RACE_LEAST)
+      tb_error($sformatf("%0d class 5 frames started in pool B with refill reads outstanding and o_avail_cells within %0d cells of RESERVE_CELLS, expected at least %0d",
+                         starts_close, R5_RACE_MARGIN, R5_RACE_LEAST));
+    if (race) $display("deep r5 reserve: race case reached %0d times", starts_close);
     if (full && (spilled5 == 0 || entries5 == 0))
       tb_error("class 5 never entered spill mode while classes 0 to 3 were spilling");
     if (gtm_pool_probe_pkg::below_zero != 0) tb_error("pool B free cells fell below its reservations");
@@ -576,6 +591,79 @@
     expect_no_seg_drop();
     check_counters();
     check_idle();
+  endtask
+
+  // Race mode: classes 0 to 3 are released one at a time into local TX, and
+  // a class 5 maximum frame, followed by two frames of classes 0 to 3 that
+  // keep their rings filled, is queued whenever the far extender is idle,
+  // class 5 is not spilling, refill reads are outstanding and o_avail_cells
+  // lies in the band. Classes 0 to 3 hold what they had when pool B ran low
+  // while they are paused, so class 4, paused, takes up the rest: a class 4
+  // frame of the excess when o_avail_cells has stayed over the band, and a
+  // short release of class 4 when it has stayed under it.
+  task automatic r5_race_starts(int attempts, int release_max, int hold_max, int band_low, int band_high,
+                                inout int starts, inout int refilling, inout int short_starts,
+                                inout int close_starts, inout int least, inout longint clean_below,
+                                inout int entries5, inout bit spilling5);
+    int     sent = 0;
+    int     cls = 0;
+    bit     released = 1'b0;
+    longint phase_end = now;
+    longint last_refresh = now;
+    longint start = now;
+    longint last_in_band = now;
+    longint class4_release_end = 0;
+    int     fillers = 0;
+    u_local.send_pfc(8'h10, one_time(4, 65535));
+    while (sent < attempts && now - start < R5_RACE_CYCLES) begin
+      @(posedge clk);
+      r5_sample(starts, refilling, short_starts, close_starts, least, clean_below, entries5, spilling5);
+      if (gtm_pool_probe_pkg::avail_now >= band_low && gtm_pool_probe_pkg::avail_now <= band_high)
+        last_in_band = now;
+      if (class4_release_end != 0 && now >= class4_release_end) begin
+        u_local.send_pfc(8'h10, one_time(4, 65535));
+        class4_release_end = 0;
+      end
+      if (now - last_in_band > R5_STEER_CYCLES && u_span.pending() == 0 && class4_release_end == 0) begin
+        int excess = gtm_pool_probe_pkg::avail_now - (band_low + band_high) / 2;
+        if (excess > 0) begin
+          if (excess > MAX_FRAME_CELLS - 1) excess = MAX_FRAME_CELLS - 1;
+          u_span.queue_frame(new_frame(DIR_S2L, (excess * BEAT_BYTES > 60) ? excess * BEAT_BYTES - 4 : 60, 4));
+          fillers++;
+        end else if (dut.pb_class_cells[4] != 0) begin
+          u_local.send_pfc(8'h10, one_time(4, 0));
+          class4_release_end = now + R5_STEER_RELEASE;
+        end
+        send_frames(PORT_SPAN, 2, 1000, 4000, 8'h0F);
+        last_in_band = now;
+      end
+      if (now >= phase_end) begin
+        if (released) begin
+          u_local.send_pfc(8'(1 << cls), one_time(cls, 65535));
+          phase_end = now + longint'($urandom_range(hold_max / 3, hold_max));
+        end else begin
+          cls = $urandom_range(3);
+          u_local.send_pfc(8'(1 << cls), one_time(cls, 0));
+          phase_end = now + longint'($urandom_range(release_max / 3, release_max));
+        end
+        released = !released;
+      end
+      if (now - last_refresh > PAUSE_REFRESH_CYCLES) begin
+        for (int c = 0; c < 4; c++) if (!released || c != cls) u_local.send_pfc(8'(1 << c), one_time(c, 65535));
+        if (class4_release_end == 0) u_local.send_pfc(8'h10, one_time(4, 65535));
+        last_refresh = now;
+      end
+      if (u_span.pending() == 0 && u_hbm.outstanding_reads > 0 && !dut.status.spill_mode[5]
+          && gtm_pool_probe_pkg::avail_now >= band_low && gtm_pool_probe_pkg::avail_now <= band_high) begin
+        u_span.queue_frame(new_frame(DIR_S2L, MAX_FRAME_BYTES, 5));
+        send_frames(PORT_SPAN, 2, 1000, 4000, 8'h0F);
+        sent++;
+      end
+    end
+    if (released) u_local.send_pfc(8'(1 << cls), one_time(cls, 65535));
+    u_local.send_pfc(8'h10, one_time(4, 0));
+    $display("deep r5 reserve: %0d class 5 frames sent in the band %0d to %0d in %0d cycles, %0d class 4 frames to steer the level",
+             sent, band_low, band_high, now - start, fillers);
   endtask
 
   // One cycle of the R5 bookkeeping
