@@ -460,14 +460,14 @@ bench's ``tests.txt``.
      - Spill bench ``guarantee_reserve_part``, ``guarantee_reserve_none``,
        ``guarantee_reserve_full`` (the claim rule); assertion
        ``a_pool_b_avail_floor`` of ``gtm_top`` and ``p_avail_floor`` bound
-       into pool B, in every top test. Top ``deep_m4_window`` looks for the
-       three claims within 8 cycles near the floor but does not reach them
-       (listed as a known failure). At the smallest refill target every
-       spilled jumbo frame of the test drains through, so no ring takes data.
-       By reasoning, not measured, a large guarantee claim and a 144-cell
-       drain-through cannot meet in one window on the earlier RTL either,
-       because staging dispatches one frame at a time. The −133 case then
-       needs a large claim behind a short frame, which the new rule closes
+       into pool B, in every top test. Top ``deep_m4_window`` reaches the
+       window (a ring's first data, a drain-through frame of about 75 cells
+       and an admission start within 8 cycles, with ``o_avail_cells`` under
+       461 before them). Staging holds the first-data frame while an earlier
+       maximum frame leaves it, so the two spill-unit claims are decided
+       together. The −133 case itself, with a 144-cell drain-through frame
+       decided beside the guarantee claim, is not reached, because its EOF
+       would have to arrive while the earlier frame still leaves staging
    * - HR1
      - Six lossless classes of 65-byte frames spill together and sit at their
        480-cell refill limit, leaving pool B 1,200 cells free less
@@ -566,8 +566,10 @@ bench's ``tests.txt``.
        one-beat frames and join cells admission can send ahead of its
        maximum frame in the window (reviewer's first fix). The floor stays 317
      - Spill bench ``guarantee_reserve_*`` (claim with the margin);
-       assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``; no directed test
-       of the window
+       assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``; top
+       ``deep_sp1_window`` with one or two one-beat frames that are not
+       hand-overs, because a hand-over needs ``RESERVE_CELLS`` +
+       ``HANDOVER_CELLS`` + 1 cells (row HR1) and cannot start near the floor
    * - SP2
      - Reset values. Local TX pauses classes 0 to 6, which hold pool B, and
        classes 6 and 7 spill by the pool-low rule, so class 7, which is not
@@ -581,8 +583,8 @@ bench's ``tests.txt``.
        cells more in the floor, was not taken, because it would raise the
        floor to 479, above the reset value, and fix a closes the case
      - Every spill bench test with a paused class runs under the rule
-       (``guarantee_cap``, ``refill_limit``, the held rings); no directed
-       test of the case yet
+       (``guarantee_cap``, ``refill_limit``, the held rings); top
+       ``deep_sp2_paused``
    * - SP3
      - The refill target left out the cells of the next frame that writer 1
        adds while the completed frame waits for its dequeue. In the spill

@@ -244,12 +244,39 @@ Tests in make test-top
        HBM and the spill clock enable high in under 1% of cycles
      - Power target
    * - ``deep_m4_window``
-     - Class 0 holds pool B near ``RESERVE_CELLS`` while classes 1, 2 and 5
-       send jumbo frames at line rate. The test looks for a guarantee claim,
-       a drain-through frame and an admission start within 8 cycles and
-       prints the cycle of each
+     - ``RESERVE_CELLS`` at its floor of 317. Class 0, paused, holds pool B,
+       and its level is steered before each of 80 attempts so that class 5
+       starts at about 350 cells. Classes 1, 3, 4 and 6 are paused, class 2
+       is not, and all five spill every frame (``SPILL_CELLS`` 0). An attempt
+       sends back to back a class 2 maximum frame, a 60-byte frame of a paused
+       class whose ring is empty (its first data), a class 2 frame of 6,000 to
+       8,500 bytes (drained through) and a class 5 maximum frame (admitted).
+       Rises of the spill unit's reservation are drain-through claims when a
+       writer-1 frame of that size follows, and guarantee claims otherwise. A
+       window is a guarantee claim, a drain-through claim and a writer-0 start
+       within 8 cycles, with ``o_avail_cells`` under 461 before them. The log
+       gives the number of windows and how many of them a 152-cell guarantee
+       would have taken below zero. The test fails without a window
      - Pool B's free cells less reservations at zero or above on every cycle
        (review row M4)
+   * - ``deep_sp1_window``
+     - As ``deep_m4_window`` with four one-beat class 5 frames ahead of the
+       class 5 maximum frame, and a window also needs a one-beat start and a
+       maximum-frame start. A hand-over needs 830 cells in admission's view,
+       so the one-beat frames near the floor are frames of a class that does
+       not spill, with no join cell
+     - Review row SP1
+   * - ``deep_sp2_paused``
+     - Reset values. The local switch pauses classes 0 to 6. Ten 4,000-byte
+       frames each of classes 0 to 5 fill pool B past ``SPILL_CELLS``, then
+       class 6 frames follow until class 6 spills below 512 cells, which only
+       the pool-low rule does. 150 frames each of classes 6 and 7 of 60 to
+       9,212 bytes then arrive at line rate. Class 7 must spill below 512
+       cells (pool-low rule), every class 7 frame must leave local TX within
+       60,000 cycles while no frame of a paused class does, class 6 must never
+       hold more than the larger of its cells at entry and 152, and no class 6
+       frame may reach writer 1 when it entered with 144 cells or more
+     - Review row SP2, paused class refills only inside its guarantee
    * - ``deep_seg_least``
      - ``SEG_COUNT`` writes below 9 refused with ``PSLVERR``, then a run at 9
        segments with every class spilling: drops counted in
@@ -332,12 +359,16 @@ Tests in make test-top
        dropped
      - R5 against the S2 guarantee
    * - ``deep_r5_race``
-     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 929 and ``REFILL_CELLS``
-       905, releases of up to 600 cycles and pauses of up to 200
-       (``+R5_HOLD=200``), so class 5 starts with
-       ``o_avail_cells`` close to ``RESERVE_CELLS``. At least one class 5 SOF
-       must find ``o_avail_cells`` under 330 (within two refill reads of the
-       floor) with refill reads outstanding, ``o_avail_cells`` must never be
+     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 965 and ``REFILL_CELLS``
+       941, so that pool B sits just above the floor once classes 0 to 3 hold
+       their targets. They are released one at a time for up to 600 cycles
+       and paused for up to 200 (``+R5_HOLD=200``). A class 5 maximum frame,
+       with two frames of classes 0 to 3 behind it, is sent whenever the far
+       extender is idle, class 5 is not spilling, refill reads are
+       outstanding and ``o_avail_cells`` lies between 322 and 331, 60 times
+       or for at most 300,000 cycles. At least 5 class 5 SOFs must find
+       ``o_avail_cells`` under 333 (within two refill reads of the floor)
+       with refill reads outstanding, ``o_avail_cells`` must never be
        negative and no frame is dropped
      - R5, admission and refill acting on the same stale room
    * - ``deep_r5_reserve_seed101``
@@ -346,9 +377,8 @@ Tests in make test-top
      - R5, and a record ending on the last lane of a segment (it found the
        packer's stale segment link)
    * - ``deep_r5_race_seed201``
-     - ``deep_r5_race`` on seed 201 with 150 class 5 jumbo frames
-       (``+R5_JUMBOS=150``)
-     - R5; a known failure (the seed does not reach the race case)
+     - ``deep_r5_race`` on seed 201
+     - R5
    * - ``deep_reads_max``
      - HBM latency of 1.3 us on reads and writes. Class 0 is paused locally
        with ``SPILL_CELLS`` 400 and ``REFILL_CELLS`` 300 while 200 frames of
