@@ -366,7 +366,10 @@ Tests in make test-top
        with two frames of classes 0 to 3 behind it, is sent whenever the far
        extender is idle, class 5 is not spilling, refill reads are
        outstanding and ``o_avail_cells`` lies between 322 and 331, 60 times
-       or for at most 300,000 cycles. At least 5 class 5 SOFs must find
+       or for at most 300,000 cycles. Class 4, paused, steers the level: a
+       class 4 frame of the excess after 2,000 cycles over the band, a
+       100-cycle release after 2,000 cycles under it. At least 5 class 5 SOFs
+       must find
        ``o_avail_cells`` under 333 (within two refill reads of the floor)
        with refill reads outstanding, ``o_avail_cells`` must never be
        negative and no frame is dropped
@@ -378,7 +381,7 @@ Tests in make test-top
        packer's stale segment link)
    * - ``deep_r5_race_seed201``
      - ``deep_r5_race`` on seed 201
-     - R5
+     - R5; a known failure (fewer than 5 close starts)
    * - ``deep_reads_max``
      - HBM latency of 1.3 us on reads and writes. Class 0 is paused locally
        with ``SPILL_CELLS`` 400 and ``REFILL_CELLS`` 300 while 200 frames of
