@@ -359,8 +359,8 @@ Tests in make test-top
        dropped
      - R5 against the S2 guarantee
    * - ``deep_r5_race``
-     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 965 and ``REFILL_CELLS``
-       941, so that pool B sits just above the floor once classes 0 to 3 hold
+     - As ``deep_r5_reserve`` with ``SPILL_CELLS`` 969 and ``REFILL_CELLS``
+       945, so that pool B sits just above the floor once classes 0 to 3 hold
        their targets. They are released one at a time for up to 600 cycles
        and paused for up to 200 (``+R5_HOLD=200``). A class 5 maximum frame,
        with two frames of classes 0 to 3 behind it, is sent whenever the far
