@@ -209,8 +209,8 @@ No other unit has finished layout yet. ``gtm_pfc`` passed clock tree
 synthesis and global routing with no setup or hold path under the repair
 margins (4,536 um2 of cells, 917 ps of setup slack after global routing). Its
 first detailed routing was stopped by the system running out of memory in the
-second iteration, at 11.0 GB on four threads beside another large job, and is
-being repeated from the global routing result.
+second iteration, at 11.0 GB on four threads beside another large job. It
+has not been repeated, so ``gtm_pfc`` has no layout result.
 
 Two earlier attempts on the segment manager (``make pnr
 PNR_TOP=gtm_spill_seg``) failed before placement. At 40% utilization its
@@ -218,9 +218,9 @@ eight macros with their halos take 3,010 um2 of a 4,109 um2 core, and the
 macro placer finds no tiling for them. At 15% the macros are placed, but the
 power grid fails, because two of the ``u_successor`` macros lie between M5
 straps. The floorplan settings above address both, and the segment manager
-is queued for one more attempt with them.
+has not yet been tried with them.
 
-The units not yet laid out are queued in this order: ``gtm_adm`` with
+The units not yet laid out are, in the order we plan to take them, ``gtm_adm`` with
 ``DEEP 1``, ``gtm_sched`` with ``FIFO_DEPTH 8``, ``gtm_regs``, then the
 packer, write engine, staging buffer, refill engine, hand-over block and
 segment manager of ``gtm_spill``.

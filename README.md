@@ -48,10 +48,12 @@ classes from on-chip SRAM to rings in HBM.
   epoch bits keep a re-entry during the hand-over in order. One hand-over is
   open at a time, and a class just handed over spills again only 512 cells
   above its spill threshold until it has joined and drained.
-- Register floors that keep the deep path live: `SEG_COUNT` of at least 9,
-  `REFILL_CELLS` of at least 448 (line rate with one class refilling alone at
-  500 ns) and `RESERVE_CELLS` of at least 317. Pool B's free cells less every
-  reservation never fall below zero, which an assertion checks every cycle.
+- Register floors that keep the block live, refused below with PSLVERR:
+  `QUANTA_STEP` of at least 4 (the 25 Gb/s port shifts the step right by two),
+  every `DRR_QUANTUM` of at least 1, `SEG_COUNT` of at least 9, `REFILL_CELLS`
+  of at least 448 (line rate with one class refilling alone at 500 ns) and
+  `RESERVE_CELLS` of at least 317. Pool B's free cells less every reservation
+  never fall below zero, which an assertion checks every cycle.
 - Two egress schedulers, strict priority over deficit round robin, pause-aware
   and frame-granular, committing by queued wire time.
 - Per-class 64-bit counters in one register-file macro with per-counter deltas
@@ -122,9 +124,12 @@ quoted as written.
 | Refill target floor (review N8, L2): one class refilling alone at `REFILL_CELLS` 448, 500 ns reads, 20% backpressure | 100.00 Gb/s on local TX over 100,000 cycles with the class spilling throughout, 28 reads in flight at most; `REFILL_CELLS` 447 refused | `make test`, top `deep_refill_least`; spill `refill_alone_9212` (refill 101.3 Gb/s against 99.5 Gb/s in), `refill_alone_mix` |
 | Smallest ring area, every class spilling (review L1) | at `SEG_COUNT` 9 no hang: 648 frames spilled, 96 dropped for want of a segment and counted, the rest delivered once and in order, the rings drained; 8 refused; with 8 segments the spill bench's second round delivers nothing | `make test`, top `deep_seg_least`, spill `seg_min_eight` |
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
+| The same, with local TX taking a beat in about 10% of cycles (32 cycles counted at line rate, `doc/interface.rst`) | one frame per run, committed before its pause, started 61, 81 and 46 cycles after the PFC's `tlast`, 13.2, 25.2 and 11.1 cycles at line rate; none late at line rate | `make test`, top `deep_s2_guarantee_seed3`, `_seed11`, `_seed31` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero drops; deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,746,016 (lossless and lossy mix); longest XOFF received by the local switch 115,334 cycles, behind one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km`, on the RTL before this revision's admission, packer and file-split changes |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of the far end's timer at 25, 50 and 100 Gb/s; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses | `make test-top-long`, `r11_refresh_*` (`r11_refresh_100` on the RTL before this revision's admission, packer and file-split changes, the others on earlier RTL) |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero lossless drops (8,000 frames span to local, 4,000 local to span, once and in order); deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,739,248 (lossless and lossy mix, 1,844 lossy frames tail-dropped); longest XOFF received by the local switch 21,014 and 115,325 cycles, behind one 20,000- and one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
+| Lossless at 100 km with local pauses driving the deep buffer past XOFF, line rate each way, 500 ns reads, 20% backpressure | 3,000 frames each way once and in order, no drop; 8 XOFF rises on span TX; deep buffer peak 4,178,240 bytes against a shared pool of 1,000,000; 6,453,504 bytes to HBM in 25,209 bursts, all full | `make test-top-long`, `line_rate_100km` |
+| Every class lossless and spilled at 100 km (R1) | all eight classes in spill mode under a refreshed local pause, then released; 1,000 frames span to local and 300 local to span once and in order; 1,398,784 bytes to HBM, every burst full | `make test-top-long`, `deep_r1_eight_100km` |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long`, `r11_refresh_25`, `_50`, `_100` |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
 | Pool B reservations (R5, S2, M4) at `RESERVE_CELLS` 317 | 49 class-5 starts with refill reads outstanding, least `o_avail_cells` 220; 46, one of them within 16 cells of the floor (323), least 145; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 2; 150 of 150 frames of the released class in 10,000 cycles with 31 cells free; never below zero in these runs (but see `deep_s2_hold` in the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_race`, `deep_r5_full`, `deep_s2_guarantee` |
@@ -210,29 +215,30 @@ weakness found by probing or reasoning.
 - One hand-over is open at a time, so a second class that has caught up stays
   in spill mode until the first joins (review row HR1). The raised entry level
   of 512 cells is a design margin, not a bound (row HR2).
-- `deep_m4_window` fails because it never reaches its window: at the smallest
-  refill target every spilled frame of its load drains through, so no ring
-  takes data and no guarantee claim is made. Its drain-through detector also
-  counts no claim for frames that drained through, which is not explained.
-  Pool B's free cells less reservations stay at zero or above in every top
-  test (`a_pool_b_avail_floor`), and the M4 rule has spill-bench tests
-  (`guarantee_reserve_*`).
-- `deep_r5_race` and `deep_r5_race_seed201` reach their race case (a class 5
-  start within 16 cells of the floor with refill reads outstanding) by a single
-  start each, so a change of timing can lose the case. Since paused classes
-  refill only inside their guarantee, the R5 and S2 tests release the classes
-  that hold pool B into a slow local TX for a few hundred cycles to keep their
-  refill going.
-- With local TX holding `tready` low in 90% of cycles, a frame of a class
-  paused by the local switch started 46 to 81 cycles after the PFC frame's
-  `tlast` on three of seven extra seeds of `deep_s2_guarantee` (seeds 3, 11
-  and 31 with a 10,000-cycle hold). The 32-cycle budget assumes a transmit MAC
-  that takes data at line rate, and the case was not diagnosed further.
+- The review's M4 case itself (a 144-cell drain-through frame beside a
+  guarantee claim, -133 cells) is not reached by a top test. `deep_m4_window`
+  reaches the window (a ring's first data, a drain-through frame and an
+  admission start within 8 cycles near the floor) 26 times in 80 attempts, but
+  staging decides the next frame only after a drain-through frame has left for
+  writer 1, so the frame beside the claim is about 75 cells. `deep_sp1_window`
+  cannot place hand-over frames in its window, because near the floor a
+  hand-over is refused (row HR1), so the 10-cell margin of rule SP1 is tested
+  only in the spill bench (`guarantee_reserve_part`, planted fault M37).
+- `deep_r5_race` and `deep_r5_race_seed201` fail (known failures): they must
+  reach their race case (a class 5 start within 16 cells of the floor with
+  refill reads outstanding) at least 5 times and reach it 2 and 1 times,
+  because pool B seldom sits in the 322 to 331 cell band with reads
+  outstanding. `o_avail_cells` never falls below zero in them.
+- The 32-cycle pause reaction is counted at the port's line rate
+  (`doc/interface.rst`), so cycles in which the MAC holds `tready` low are not
+  the block's delay. By reasoning, with no test: while such a MAC keeps a
+  committed frame waiting, more than one of our own PFC frames can be placed
+  ahead of it (one per 48 cycles), and each one beyond the first adds 84 wire
+  bytes (2.7 cycles at 100 Gb/s, 10.75 at 25 Gb/s) to the line-rate count.
 - A class that spills because pool B runs low, rather than on its own count,
   gets a guarantee only from free cells beyond `RESERVE_CELLS` plus 10, which
   can be zero. While local TX pauses a class it reads only inside its
-  guarantee and drains nothing through (row SP2). This rule has no directed
-  test.
+  guarantee and drains nothing through (row SP2, top `deep_sp2_paused`).
 - `SEG_COUNT` may be set as low as 9, which never hangs but drops spilled
   frames (counted in `SEG_DROP_FRAMES`) whenever the rings hold more than the
   area. Lossless operation needs the sizing rule of the register map (994
@@ -250,29 +256,37 @@ weakness found by probing or reasoning.
   at most about 6 on their way, so by reasoning the block is safe, but
   `gtm_cell` accepts a `FRAME_CELLS` as low as 2. `cell_handover_order` takes
   up to 1,460 s of its 1,800 s time-out on a loaded machine.
-- Layout: only `gtm_adm` (`DEEP 0`) passes `make pnr`, on the RTL of the
-  previous revision (every net routed, no router violation, setup and hold
-  met at WC and BC), with 170 markers from the final-layout check (123
+- Layout: only `gtm_adm` (`DEEP 0`) passes `make pnr` (every net routed, no
+  router violation, setup and hold met at WC and BC, on the RTL of an earlier
+  revision that leaves the unit unchanged), with 170 final-check markers (123
   end-of-line keep-out, mostly on M2 and M3 at cell pins), which do not fail
   the check. One attempt with pin-access settings on a 189-cell trial halved
-  the markers but did not remove them. `gtm_pfc` reached clock tree synthesis
-  with no violation. `gtm_adm` (`DEEP 1`), `gtm_regs`, `gtm_sched`,
-  `gtm_cell` and the spill submodules were not laid out. `u_trk` (59,523
-  cells) and `u_unpack` (70,358 cells) exceed the 50,000-cell limit and have
-  no size parameter, and `u_seg` failed twice before placement (no macro
-  tiling at 40% utilization, no power straps on two macros at 15%). With port
-  delays counted from a flop's clock pin, hold repair after clock tree
-  synthesis finds nothing to repair on `gtm_adm` and `gtm_pfc`, so the
-  platform hold buffers are no longer used.
-- Area: the whole block is 773,954 cells beside 163 macros (synthesis before
-  this revision's deep-path and hand-over changes). The free-cell allocators
-  (about 15,000 cells each, four of them) stay in flops, because each bank
-  takes one allocation and two releases a cycle, and the scheduler transmit
-  FIFOs (about 46,000 cells each) stay in flops because they are read in the
-  cycle they are addressed. The block has 284 clock gates, 283 of them in the
-  counter store.
-- `make synth` and `make gate` were not rerun on this revision's RTL (the
-  deep-path limits, the raised entry level and the join after the appends).
+  the markers but did not remove them. `gtm_pfc` passed clock tree synthesis
+  and global routing without violations; its detailed routing (11.0 GB on four
+  threads, 5,608 violations at 40% of its second iteration after 53 minutes)
+  was stopped by the machine running out of memory beside another job, so it
+  has no result. `gtm_adm` (`DEEP 1`), `gtm_sched` (`FIFO_DEPTH 8`),
+  `gtm_regs` and the spill packer, write engine, staging buffer, refill
+  engine and hand-over block were not laid out. `gtm_cell` as pool B does not
+  come under the 50,000-cell limit by `NUM_CELLS` (92,065 cells at `NUM_CELLS
+  64 FRAME_CELLS 6`, 98,577 at 512, `make synth SYN_TOP=gtm_cell`), because
+  its bank write queues, append FIFO and reader do not scale with it. The
+  spill tracker (58,255 cells) and unpacker (71,954) exceed the limit and
+  have no size parameter. The segment manager failed twice before placement
+  (no macro tiling at 40% utilization, power grid open on two narrow macros at
+  15%); `syn/pdn.tcl` now adds M5 straps over every macro for its next
+  attempt, which has not run.
+- Area: the whole block is 774,082 cells beside 163 macros (`make synth`).
+  The free-cell allocators (about 15,000 cells each, four of them) stay in
+  flops, because each bank takes one allocation and two releases a cycle, and
+  the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
+  they are read in the cycle they are addressed. The block has 284 clock
+  gates, 283 of them in the counter store.
+- `make synth` of the whole block ran on the RTL before this revision's two
+  new register floors (`QUANTA_STEP`, `DRR_QUANTUM`) and its style edits, which
+  were shown not to change the logic (token streams, and Yosys equivalence of
+  the five modules whose code changed). `gtm_regs` with the floors was
+  synthesized alone (`make synth SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
   the 29 caught rows, 16 are caught by assertions inside the RTL rather than by
   a test's own check. The result columns of `dv/mutants.tsv` still hold the
