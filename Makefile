@@ -96,6 +96,39 @@ gate:
 	vvp -n $(BUILD)/gate/tb_gate.vvp +vcd=$(BUILD)/gate/gate.vcd $(GATE_ARGS) | tee $(BUILD)/gate/tb_gate.log
 	grep -q "^PASS gate" $(BUILD)/gate/tb_gate.log
 
+# NETLIST IN THE TOP BENCH (outside CI)
+# One test of the top-level list runs on the netlist of make synth in
+# Verilator, with its own stimulus and plusargs. Yosys turns the standard cells
+# into plain logic from their Liberty functions, and GTM_NETLIST leaves out the
+# checks that read internal nets. The C++ of a netlist this size is compiled at
+# -O1, one file a job, to keep the time and memory of each compile job down.
+GATE_TOP_TEST    ?= smoke
+GATE_TOP_JOBS    ?= 3
+GATE_TOP_TIMEOUT ?= 14400
+GATE_TOP_DIR     := $(BUILD)/gate-top
+GATE_TOP_FLAGS   := --binary --timing --assert -j $(GATE_TOP_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                    --x-assign unique --x-initial unique -O2 --output-groups 0 --timescale 1ps/1ps -DGTM_NETLIST \
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
+$(GATE_TOP_DIR)/netlist.v: $(GATE_NETLIST) dv/gate/flatten.tcl dv/gate/asap7_icg.sv
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f "$(GATE_NETLIST)" || { echo "no netlist at $(GATE_NETLIST)"; exit 1; }
+	mkdir -p $(GATE_TOP_DIR)
+	GATE_NETLIST=$(GATE_NETLIST) GATE_TOP=gtm_top GATE_OUT=$@.tmp GATE_ICG_MODEL=dv/gate/asap7_icg.sv \
+	  GATE_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  TMPDIR=/tmp yosys -q -l $(GATE_TOP_DIR)/flatten.log -c dv/gate/flatten.tcl
+	mv $@.tmp $@
+
+$(GATE_TOP_DIR)/Vtb: $(GATE_TOP_DIR)/netlist.v dv/gate/tb_top.f sw/gtm_regs.h $(wildcard dv/tb/*) \
+                     $(wildcard dv/bfm/*) $(wildcard dv/model/*) dv/unit/ram/asap7_macros.sv
+	$(if $(TOP_LOCK),flock $(TOP_LOCK)) $(VERILATOR) $(GATE_TOP_FLAGS) -f dv/gate/tb_top.f $< \
+	  --top-module tb_top --Mdir $(GATE_TOP_DIR)/obj -o ../Vtb
+
+.PHONY: gate-top
+gate-top: $(GATE_TOP_DIR)/Vtb
+	grep -E '^$(GATE_TOP_TEST)[[:space:]]' dv/tests/top_tests.txt > $(GATE_TOP_DIR)/tests.txt
+	TEST_TIMEOUT=$(GATE_TOP_TIMEOUT) scripts/run_tests.sh $< $(GATE_TOP_DIR)/tests.txt $(GATE_TOP_DIR)/logs
+
 # LAYOUT (outside CI)
 # One unit at a time, from the same config and SDC as synthesis. PNR_PARAMS
 # gives reduced sizes for a unit too large to lay out whole.

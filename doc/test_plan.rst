@@ -492,6 +492,34 @@ configuration (100 km of fiber, 196,000 cycles each way, and the HBM path with
 500 ns reads and 20% backpressure) for 3,000 frames each way.
 ``deep_r1_eight_100km`` is ``deep_r1_eight`` at ``SPAN_KM`` 100.
 
+Netlist run
+-----------
+
+``make gate-top`` runs one test of ``dv/tests/top_tests.txt`` (``smoke`` by
+default, ``GATE_TOP_TEST`` picks another) on the netlist of ``make synth``
+instead of the RTL, in Verilator, with the test's own stimulus, plusargs and
+checks. Yosys writes the standard cells as plain logic from their Liberty
+functions, and the SRAM macros and the clock gate have our own models. Flops
+and macro words start at random values.
+
+The bench is built with ``GTM_NETLIST``, which leaves out what reads nets
+inside ``gtm_top``, because the netlist does not keep them:
+
+- the per-cycle status checks of the model (``L2S_TOTAL`` and ``S2L_TOTAL``
+  against ``P``, ``overrun_drop`` events, pool A conservation at the status).
+  The model's own count of lossless bytes in flight and the XOFF prediction
+  still run;
+- ``gtm_cell_sva``, ``gtm_fifo_sva`` and ``gtm_adm_order_sva``, bound into
+  units, and the assertions inside the RTL, which synthesis drops;
+- the cover points of ``tb_covers`` and the pool B probe;
+- the tests that read the pause status or the spill clock enable
+  (``pause_react_*``, ``rate_drop``, ``pcp_map``, ``deep_load60``), which fail
+  at once in this build, and the tests of the other test files, which are not
+  compiled into it.
+
+The checks at the ports, the counter and idle checks over APB and the HBM
+slave's assertions all run.
+
 Cell pool unit bench
 --------------------
 

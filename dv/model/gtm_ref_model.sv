@@ -483,22 +483,6 @@ class gtm_model;
         tb_error($sformatf("s2l overrun drop, class %0d", i_s2l_evt.overrun_drop.cls));
       end
 
-      // Model count of lossless bytes in the block against P
-      begin
-        longint lossless_cells;
-        longint lossless_record;
-        lossless_cells = 0;
-        lossless_record = 0;
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (cfg.l2s.lossless[c]) lossless_cells += buf_cells[DIR_L2S][c];
-          if (cfg.s2l.lossless[c]) lossless_record += buf_record[DIR_S2L][c];
-        end
-        if (lossless_cells > longint'(cfg.l2s.pool_limit) + L2S_SLACK_CELLS)
-          tb_error($sformatf("l2s lossless cells in flight %0d above P", lossless_cells));
-        if (lossless_record > longint'(cfg.s2l.pool_limit) + S2L_SLACK_BYTES)
-          tb_error($sformatf("s2l lossless bytes in flight %0d above P", lossless_record));
-      end
-
       // Pool A conservation as seen at the status: free plus charged cells near the pool
       if (check_conservation) begin
         longint gap;
@@ -508,10 +492,31 @@ class gtm_model;
           tb_error($sformatf("pool A free %0d plus charged %0d far from %0d", i_status.pool_a_free,
                              i_status.l2s_total, POOL_CELLS - NUM_CLASSES));
       end
-
-      // XOFF predicted from the model counts, judged on the PFC frames sent
-      if (check_xoff_prediction) xoff_prediction();
     end
+    count_check();
+  endfunction
+
+  // Checks on the model's own counts, which read no internal net
+  function void count_check();
+    if (expect_overrun) return;
+    // Model count of lossless bytes in the block against P
+    begin
+      longint lossless_cells;
+      longint lossless_record;
+      lossless_cells = 0;
+      lossless_record = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (cfg.l2s.lossless[c]) lossless_cells += buf_cells[DIR_L2S][c];
+        if (cfg.s2l.lossless[c]) lossless_record += buf_record[DIR_S2L][c];
+      end
+      if (lossless_cells > longint'(cfg.l2s.pool_limit) + L2S_SLACK_CELLS)
+        tb_error($sformatf("l2s lossless cells in flight %0d above P", lossless_cells));
+      if (lossless_record > longint'(cfg.s2l.pool_limit) + S2L_SLACK_BYTES)
+        tb_error($sformatf("s2l lossless bytes in flight %0d above P", lossless_record));
+    end
+
+    // XOFF predicted from the model counts, judged on the PFC frames sent
+    if (check_xoff_prediction) xoff_prediction();
   endfunction
 
   function void xoff_prediction();

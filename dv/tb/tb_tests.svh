@@ -182,6 +182,9 @@
     check_idle();
   endtask
 
+  // The tests below read the block's pause status, which the netlist does not
+  // keep, so the netlist build leaves them out.
+`ifndef GTM_NETLIST
   // Pause reaction and timer accuracy at one local rate
   task automatic pause_once(int prio, int quanta, int cls);
     gtm_frame f;
@@ -296,6 +299,7 @@
     check_counters();
     check_idle();
   endtask
+`endif
 
   // Reset with traffic running, then a frame on each port and an APB access in
   // the first cycle after reset
@@ -565,6 +569,7 @@
     check_counters();
   endtask
 
+`ifndef GTM_NETLIST
   // 60% load without pauses writes nothing to HBM
   task automatic test_deep_load60();
     longint gated = 0;
@@ -589,6 +594,7 @@
     drain(200_000);
     check_counters();
   endtask
+`endif
 
   // Local rate from a test name ending in 25, 50 or 100
   function automatic gtm_rate_e rate_from_name(string name);
@@ -630,7 +636,11 @@
   initial begin
     wait (test_started);
     if (test_name == "deep_load60") begin
+`ifdef GTM_NETLIST
+      tb_error("the test reads internal status that the netlist does not keep");
+`else
       test_deep_load60();
+`endif
       report();
     end
   end
@@ -686,7 +696,11 @@
   initial begin
     wait (test_started);
     if (test_name inside {"pause_react_25", "pause_react_50", "pause_react_100"}) begin
+`ifdef GTM_NETLIST
+      tb_error("the test reads internal status that the netlist does not keep");
+`else
       test_pause_react(rate_from_name(test_name));
+`endif
       report();
     end
   end
@@ -694,7 +708,11 @@
   initial begin
     wait (test_started);
     if (test_name == "rate_drop") begin
+`ifdef GTM_NETLIST
+      tb_error("the test reads internal status that the netlist does not keep");
+`else
       test_rate_drop();
+`endif
       report();
     end
   end
@@ -702,7 +720,11 @@
   initial begin
     wait (test_started);
     if (test_name == "pcp_map") begin
+`ifdef GTM_NETLIST
+      tb_error("the test reads internal status that the netlist does not keep");
+`else
       test_pcp_map();
+`endif
       report();
     end
   end

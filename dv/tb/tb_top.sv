@@ -251,7 +251,13 @@ module tb_top;
   // MODEL AND SCOREBOARD
   gtm_model model = new();
 
+`ifdef GTM_NETLIST
+  // The netlist keeps no internal status or event, so only the checks on the
+  // model's own counts run against it.
+  always @(posedge clk) if (rst_n) model.count_check();
+`else
   always @(posedge clk) if (rst_n) model.cycle_check(dut.status, dut.l2s_evt, dut.s2l_evt);
+`endif
 
   // Observed frames go to the model every cycle
   always @(posedge clk) begin
@@ -276,6 +282,7 @@ module tb_top;
 
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
+`ifndef GTM_NETLIST
   `include "tb_deep_tests.svh"
   `include "tb_deep_limit_tests.svh"
   `include "tb_pool_tests.svh"
@@ -285,6 +292,7 @@ module tb_top;
   `include "tb_handover_tests.svh"
   `include "tb_handover_cases.svh"
   `include "tb_counter_tests.svh"
+`endif
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -310,11 +318,13 @@ module tb_top;
     check_pfc_builder();
     known = 1'b0;
     foreach (known_tests[i]) if (known_tests[i] == test_name) known = 1'b1;
+`ifndef GTM_NETLIST
     foreach (reg_test_names[i]) if (reg_test_names[i] == test_name) known = 1'b1;
     foreach (span_test_names[i]) if (span_test_names[i] == test_name) known = 1'b1;
     foreach (handover_test_names[i]) if (handover_test_names[i] == test_name) known = 1'b1;
     foreach (handover_case_tests[i]) if (handover_case_tests[i] == test_name) known = 1'b1;
     foreach (counter_test_names[i]) if (counter_test_names[i] == test_name) known = 1'b1;
+`endif
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
       $finish;
