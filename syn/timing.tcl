@@ -47,7 +47,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
 }
 close $table
 
-# WORST SLACK PER UNIT
+# WORST SLACK PER UNIT AND SUBMODULE
 # Every endpoint is visited, because the unit of a flattened or kept module is
 # the first part of its instance name.
 proc unit_of { name } {
@@ -60,38 +60,56 @@ proc unit_of { name } {
   return "top"
 }
 
-set worst [dict create]
-set count [dict create]
-set failing [dict create]
+# Submodule of a unit: the kept module below it, or the unit's own logic
+proc submodule_of { name } {
+  set unit [unit_of $name]
+  set parts [split $name "/"]
+  if { ![string match "u_*" $unit] } {
+    return $unit
+  } elseif { [llength $parts] >= 4 } {
+    return "$unit/[lindex $parts 1]"
+  }
+  return "$unit/top"
+}
+
+foreach group {units submodules} {
+  set worst($group) [dict create]
+  set count($group) [dict create]
+  set failing($group) [dict create]
+}
 foreach pin [sta::endpoints] {
   set slack [sta::endpoint_slack $pin core_clock max]
   if { $slack == "INF" || $slack > 1e20 } {
     continue
   }
-  set unit [unit_of [get_full_name $pin]]
-  dict incr count $unit
-  if { $slack < 0 } {
-    dict incr failing $unit
-  }
-  if { ![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0] } {
-    dict set worst $unit [list $slack $pin]
+  set name [get_full_name $pin]
+  foreach group {units submodules} key [list [unit_of $name] [submodule_of $name]] {
+    dict incr count($group) $key
+    if { $slack < 0 } {
+      dict incr failing($group) $key
+    }
+    if { ![dict exists $worst($group) $key] || $slack < [lindex [dict get $worst($group) $key] 0] } {
+      dict set worst($group) $key [list $slack $pin]
+    }
   }
 }
 
-set table [open $report_dir/timing_units.txt w]
-puts $table "unit\tendpoints\tfailing\tworst_ps\tdepth\tstartpoint\tendpoint"
-dict for {unit entry} $worst {
-  lassign $entry slack pin
-  set path [lindex [find_timing_paths -path_delay max -to $pin] 0]
-  set fails 0
-  if { [dict exists $failing $unit] } {
-    set fails [dict get $failing $unit]
+foreach group {units submodules} {
+  set table [open $report_dir/timing_$group.txt w]
+  puts $table "unit\tendpoints\tfailing\tworst_ps\tdepth\tstartpoint\tendpoint"
+  dict for {key entry} $worst($group) {
+    lassign $entry slack pin
+    set path [lindex [find_timing_paths -path_delay max -to $pin] 0]
+    set fails 0
+    if { [dict exists $failing($group) $key] } {
+      set fails [dict get $failing($group) $key]
+    }
+    puts $table [format "%s\t%d\t%d\t%.1f\t%d\t%s\t%s" $key [dict get $count($group) $key] $fails \
+      [get_property $path slack] [path_depth $path] [get_full_name [get_property $path startpoint]] \
+      [get_full_name $pin]]
   }
-  puts $table [format "%s\t%d\t%d\t%.1f\t%d\t%s\t%s" $unit [dict get $count $unit] $fails \
-    [get_property $path slack] [path_depth $path] [get_full_name [get_property $path startpoint]] \
-    [get_full_name $pin]]
+  close $table
 }
-close $table
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report_dir/timing_worst.txt
