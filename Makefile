@@ -116,7 +116,7 @@ $(GATE_TOP_DIR)/netlist.v: $(GATE_NETLIST) dv/gate/flatten.tcl dv/gate/asap7_icg
 	mkdir -p $(GATE_TOP_DIR)
 	GATE_NETLIST=$(GATE_NETLIST) GATE_TOP=gtm_top GATE_OUT=$@.tmp GATE_ICG_MODEL=dv/gate/asap7_icg.sv \
 	  GATE_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  TMPDIR=/tmp yosys -q -l $(GATE_TOP_DIR)/flatten.log -c dv/gate/flatten.tcl
+	  TMPDIR=/tmp yosys -q -c dv/gate/flatten.tcl
 	mv $@.tmp $@
 
 $(GATE_TOP_DIR)/Vtb: $(GATE_TOP_DIR)/netlist.v dv/gate/tb_top.f sw/gtm_regs.h $(wildcard dv/tb/*) \

@@ -60,13 +60,17 @@ proc unit_of { name } {
   return "top"
 }
 
-# Submodule of a unit: the kept module below it, or the unit's own logic
+# Submodule of a unit: the kept module below it, or the unit's own logic. A
+# unit that synthesis flattened leaves its kept modules named unit.instance.
 proc submodule_of { name } {
   set unit [unit_of $name]
   set parts [split $name "/"]
+  set first [lindex $parts 0]
   if { ![string match "u_*" $unit] } {
     return $unit
-  } elseif { [llength $parts] >= 4 } {
+  } elseif { $first != $unit && [llength $parts] >= 3 } {
+    return "$unit/[string range $first [string length $unit.] end]"
+  } elseif { $first == $unit && [llength $parts] >= 4 } {
     return "$unit/[lindex $parts 1]"
   }
   return "$unit/top"
