@@ -100,10 +100,11 @@ gate:
 # One test of the top-level list runs on the netlist of make synth in
 # Verilator, with its own stimulus and plusargs. Yosys turns the standard cells
 # into plain logic from their Liberty functions, and GTM_NETLIST leaves out the
-# checks that read internal nets. The C++ of a netlist this size is compiled at
-# -O1, one file a job, to keep the time and memory of each compile job down.
+# checks that read internal nets. Verilator takes about 9 GB for the whole
+# block, so the build must not run beside a layout. The C++ is compiled at
+# -O1, one file a job, to keep the time and memory of each job down.
 GATE_TOP_TEST    ?= smoke
-GATE_TOP_JOBS    ?= 3
+GATE_TOP_JOBS    ?= 2
 GATE_TOP_TIMEOUT ?= 14400
 GATE_TOP_DIR     := $(BUILD)/gate-top
 GATE_TOP_FLAGS   := --binary --timing --assert -j $(GATE_TOP_JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -119,8 +120,9 @@ $(GATE_TOP_DIR)/netlist.v: $(GATE_NETLIST) dv/gate/flatten.tcl dv/gate/asap7_icg
 	  TMPDIR=/tmp yosys -q -c dv/gate/flatten.tcl
 	mv $@.tmp $@
 
-$(GATE_TOP_DIR)/Vtb: $(GATE_TOP_DIR)/netlist.v dv/gate/tb_top.f sw/gtm_regs.h $(wildcard dv/tb/*) \
-                     $(wildcard dv/bfm/*) $(wildcard dv/model/*) dv/unit/ram/asap7_macros.sv
+$(GATE_TOP_DIR)/Vtb: $(GATE_TOP_DIR)/netlist.v dv/gate/tb_top.f dv/gate/asap7_icg.sv \
+                     sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
+                     dv/unit/ram/asap7_macros.sv
 	$(if $(TOP_LOCK),flock $(TOP_LOCK)) $(VERILATOR) $(GATE_TOP_FLAGS) -f dv/gate/tb_top.f $< \
 	  --top-module tb_top --Mdir $(GATE_TOP_DIR)/obj -o ../Vtb
 

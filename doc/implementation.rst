@@ -221,3 +221,18 @@ To follow an unknown value, ``GATE_ARGS=+dump_from=N`` writes the whole
 netlist to ``gate.vcd`` in the build folder from cycle N on. Flops keep their
 RTL register names in the netlist, so the value can be traced back register by
 register.
+
+Netlist in the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs one test of the top-level list on the same netlist
+(``smoke`` by default, ``GATE_TOP_TEST`` picks another), in Verilator, with
+the test's own stimulus, plusargs and checks. The test plan lists the checks
+that the netlist build leaves out. ``dv/gate/flatten.tcl`` has Yosys read the
+standard cells from their Liberty files (``read_liberty -ignore_miss_func``)
+and merge them as plain logic into the units that synthesis kept. The clock
+gate has a state table, which Yosys skips, so it and the SRAM macros remain
+instances with our own models (``dv/gate/asap7_icg.sv`` and the macro models
+of the RAM bench). Verilator has two states, so flops and macro words start at
+random values rather than unknown. Unknown values are the job of ``make
+gate``.
