@@ -101,14 +101,16 @@ gate:
 # Verilator, with its own stimulus and plusargs. Yosys turns the standard cells
 # into plain logic from their Liberty functions, and GTM_NETLIST leaves out the
 # checks that read internal nets. Verilator takes about 9 GB for the whole
-# block, so the build must not run beside a layout. The C++ is compiled at
+# block, so the build must not run beside a layout. The graph optimizer is
+# left out (-fno-dfg), which saves a tenth of that, and the C++ is compiled at
 # -O1, one file a job, to keep the time and memory of each job down.
 GATE_TOP_TEST    ?= smoke
 GATE_TOP_JOBS    ?= 2
 GATE_TOP_TIMEOUT ?= 14400
 GATE_TOP_DIR     := $(BUILD)/gate-top
 GATE_TOP_FLAGS   := --binary --timing --assert -j $(GATE_TOP_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-                    --x-assign unique --x-initial unique -O2 --output-groups 0 --timescale 1ps/1ps -DGTM_NETLIST \
+                    --x-assign unique --x-initial unique -O2 -fno-dfg --output-groups 0 --timescale 1ps/1ps \
+                    -DGTM_NETLIST \
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 $(GATE_TOP_DIR)/netlist.v: $(GATE_NETLIST) dv/gate/flatten.tcl dv/gate/asap7_icg.sv
