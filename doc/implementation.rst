@@ -236,3 +236,7 @@ instances with our own models (``dv/gate/asap7_icg.sv`` and the macro models
 of the RAM bench). Verilator has two states, so flops and macro words start at
 random values rather than unknown. Unknown values are the job of ``make
 gate``.
+
+The whole block is large for Verilator. Yosys takes 6 minutes and 6.7 GB to
+write the 1.6 million gates, and Verilator a quarter of an hour and 8 GB to
+turn them into 404 C++ files, so the build must not run beside a layout.
