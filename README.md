@@ -103,6 +103,7 @@ whole run.
 | `make synth` | ASAP7 synthesis and timing at 400 MHz with the OpenROAD flow (not in CI); `SYN_TOP` picks a unit |
 | `make pnr` | layout of one unit (`PNR_TOP`, `PNR_PARAMS`) and the report check `syn/pnr_check.py` (not in CI) |
 | `make gate` | the synthesized netlist in Icarus from unknown state (not in CI) |
+| `make gate-top` | one test of the top-level list (`GATE_TOP_TEST`, `smoke` by default) on the synthesized netlist in Verilator, with the test's own stimulus and checks (not in CI; about 8 GB in Verilator, so never beside a layout) |
 
 The EDA tools (Verilator 5.052, slang, Yosys, SymbiYosys, Icarus, the OpenROAD
 flow) come with the build machine.
@@ -151,46 +152,50 @@ quoted as written.
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.2% lines (2,831 of 2,854), 98.0% branches (1,146 of 1,169), 32 of 32 cover points hit, over 225 test runs | `make test` then `make coverage` |
 | Planted faults | 29 of 29 rows caught (16 by RTL assertions, 11 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived | `make mutants` (in CI) |
-| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from reset; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, in Icarus on the netlist of the previous revision before its packer fix, with the gate bench's own directed test rather than a suite test | `make gate` after `make synth` |
-| 400 MHz at the slow corner | met by the whole block in synthesis on the previous revision's RTL, worst setup slack +266.3 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
+| Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (the Verilator step and the C++ build run by hand in two parts) |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
 
-Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`) on
-the previous revision's RTL before its packer fix (one register enable in
-`gtm_spill_pack`), timed at the slow corner at 400 MHz on data pins with input
-and output delays on every port, is not yet repeated on this revision. The
-whole block met 400 MHz with +266.3 ps of worst setup slack, in `gtm_spill`
-(refill read state to the segment free list's read row, 48 levels).
+Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
+timed at the slow corner at 400 MHz on data pins with input and output delays
+on every port, meets 400 MHz with +352.2 ps of worst setup slack, in
+`gtm_spill` (the unpacker's done class to the refill engine's late-read state,
+43 levels). It ran on the RTL before the two register floors of this revision
+(see the known issues). The top-level row holds the two quanta generators of
+`gtm_pfc`, which synthesis flattened into `gtm_top`. The block has 284 clock
+gates and no latch.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_adm_l2s` | 21,146 | 2,979 | 0 | 2,941.9 | +1,335.0 | 22 |
-| `u_adm_s2l` | 27,490 | 3,455 | 0 | 3,747.5 | +1,167.6 | 28 |
-| `u_pfc` | 35,788 | 5,918 | 0 | 4,921.8 | +1,290.7 | 24 |
-| `u_pool_a` | 140,888 | 20,386 | 66 | 122,044.8 | +815.9 | 31 |
-| `u_pool_b` | 150,022 | 21,628 | 66 | 123,232.9 | +638.8 | 35 |
-| `u_regs` | 28,928 | 4,806 | 3 | 5,003.4 | +734.0 | 26 |
-| `u_sched_local` | 48,897 | 8,650 | 0 | 6,777.3 | +1,274.8 | 25 |
-| `u_sched_span` | 48,897 | 8,650 | 0 | 6,777.3 | +1,274.8 | 25 |
-| `u_spill` | 271,643 | 42,817 | 28 | 62,879.0 | +266.3 | 48 |
-| whole `gtm_top` | 773,954 | 119,319 | 163 | 338,361.9 | +266.3 | 48 |
+| `u_adm_l2s` | 21,041 | 2,979 | 0 | 2,925.7 | +1,306.5 | 24 |
+| `u_adm_s2l` | 28,226 | 3,480 | 0 | 3,814.9 | +1,171.9 | 24 |
+| `u_pfc` | 35,832 | 5,918 | 0 | 4,926.6 | +1,326.1 | 24 |
+| `u_pool_a` | 141,202 | 20,386 | 66 | 121,983.3 | +768.9 | 32 |
+| `u_pool_b` | 150,317 | 21,676 | 66 | 123,377.2 | +411.7 | 39 |
+| `u_regs` | 28,991 | 4,806 | 3 | 4,978.4 | +673.2 | 26 |
+| `u_sched_local` | 48,647 | 8,650 | 0 | 6,746.4 | +1,258.9 | 25 |
+| `u_sched_span` | 48,647 | 8,650 | 0 | 6,746.4 | +1,258.9 | 25 |
+| `u_spill` | 270,924 | 42,825 | 28 | 62,839.7 | +352.2 | 43 |
+| top level | 255 | 30 | 0 | 36.0 | | |
+| whole `gtm_top` | 774,082 | 119,400 | 163 | 338,374.6 | +352.2 | 43 |
 
-The spill unit by submodule (`make synth SYN_TOP=gtm_spill
-SYNTH_HIERARCHICAL=1`, previous revision's RTL). Synthesis flattens the return
-and writer-1 logic into the top level. The tracker, unpacker, write engine,
-packer and staging buffer hold 41,052 of the 42,817 flops.
+The spill unit by submodule, from the same run. Each row counts the submodule
+with the FIFOs and RAM wrappers under it. The tracker, unpacker, write engine,
+packer and staging buffer hold 41,052 of the 42,825 flops. Inside the whole
+block the spill ports carry no port budget.
 
 | Instance | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_unpack` | 70,358 | 9,274 | 0 | 9,013.0 | +676.0 | 32 |
-| `u_trk` | 59,523 | 11,860 | 8 | 20,771.4 | +501.0 | 44 |
-| `u_pack` | 47,846 | 6,709 | 8 | 8,078.4 | +440.2 | 37 |
-| `u_wr` | 35,797 | 6,855 | 0 | 5,043.0 | +550.5 | 41 |
-| `u_stage` | 32,924 | 6,354 | 4 | 15,687.7 | +47.5 | 45 |
-| `u_rd` | 14,031 | 1,231 | 0 | 1,815.5 | +144.3 | 45 |
-| `u_hand` | 4,164 | 40 | 0 | 463.0 | +1,545.3 | 10 |
-| `u_seg` | 1,888 | 279 | 8 | 1,626.8 | +125.1 | 42 |
-| top level | 2,296 | 215 | 0 | 260.3 | +370.1 | 38 |
-| whole `gtm_spill` | 268,827 | 42,817 | 28 | 62,759.1 | +47.5 | 45 |
+| `u_unpack` | 71,954 | 9,274 | 0 | 9,104.2 | +692.8 | 38 |
+| `u_trk` | 58,255 | 11,860 | 8 | 20,701.9 | +456.8 | 38 |
+| `u_pack` | 48,779 | 6,709 | 8 | 8,124.8 | +698.2 | 39 |
+| `u_wr` | 36,504 | 6,855 | 0 | 5,082.3 | +391.2 | 41 |
+| `u_stage` | 33,223 | 6,354 | 4 | 15,690.1 | +451.4 | 46 |
+| `u_rd` | 14,030 | 1,239 | 0 | 1,810.2 | +352.2 | 43 |
+| `u_hand` | 4,024 | 40 | 0 | 444.8 | +1,667.3 | 16 |
+| `u_seg` | 1,847 | 279 | 8 | 1,620.0 | +379.0 | 48 |
+| top level | 2,308 | 215 | 0 | 261.3 | +572.5 | 43 |
+| whole `u_spill` | 270,924 | 42,825 | 28 | 62,839.7 | +352.2 | 43 |
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
 400 MHz, port delays counted from the clock pin of a unit flop), on the
@@ -201,6 +206,9 @@ The final-layout check's markers are reported and do not fail it.
 | Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router violations | Final-check markers | Unrouted nets | `pnr_check.py` |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `gtm_adm`, `DEEP 0` | 18,072 | 0 | 2,584.7 | 42.4% | +644.8 / +1,383.2 | +32.2 / +27.0 | 0 | 170 | 0 | pass |
+| `gtm_pfc` | not finished: clock tree synthesis and global routing with no violation, 4,536 um2 of cells at 42%, +917 ps setup after global routing; detailed routing stopped when the machine ran out of memory (11.0 GB on four threads) | | | | | | | | | no result |
+| `gtm_cell`, `NUM_WRITERS 2 NUM_CELLS 64 FRAME_CELLS 6` | not laid out: 92,065 cells in synthesis, over the 50,000-cell limit | | | | | | | | | |
+| `gtm_spill_trk`, `gtm_spill_unpack` | not laid out: 58,255 and 71,954 cells in synthesis, over the limit, no size parameter | | | | | | | | | |
 
 ## Known issues
 
@@ -282,8 +290,8 @@ weakness found by probing or reasoning.
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
   they are read in the cycle they are addressed. The block has 284 clock
   gates, 283 of them in the counter store.
-- `make synth` of the whole block ran on the RTL before this revision's two
-  new register floors (`QUANTA_STEP`, `DRR_QUANTUM`) and its style edits, which
+- `make synth`, `make gate` and `make gate-top` ran on the RTL before this
+  revision's two new register floors (`QUANTA_STEP`, `DRR_QUANTUM`) and its style edits, which
   were shown not to change the logic (token streams, and Yosys equivalence of
   the five modules whose code changed). `gtm_regs` with the floors was
   synthesized alone (`make synth SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
