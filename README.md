@@ -133,7 +133,14 @@ quoted as written.
 | Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long`, `r11_refresh_25`, `_50`, `_100` |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
-| Pool B reservations (R5, S2, M4) at `RESERVE_CELLS` 317 | 49 class-5 starts with refill reads outstanding, least `o_avail_cells` 220; 46, one of them within 16 cells of the floor (323), least 145; class 5 entering spill mode with pool B held by four spilling classes, least `o_avail_cells` 2; 150 of 150 frames of the released class in 10,000 cycles with 31 cells free; never below zero in these runs (but see `deep_s2_hold` in the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_race`, `deep_r5_full`, `deep_s2_guarantee` |
+| Pool B reservations (R5, S2) at `RESERVE_CELLS` 317 | class-5 starts with refill reads outstanding and class 5 entering spill mode with pool B held by four spilling classes, never below zero; 150 of 150 frames of the released class in 10,000 cycles (the race tests fall short of their case, see the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
+| Pool B claims in one window near the floor (review M4) | a ring's first data (guarantee claim), a drain-through frame of about 75 cells and an admission start within 8 cycles, with `o_avail_cells` under 461 before them: reached 26 times in 80 attempts, in 17 of them a 152-cell guarantee would have gone below zero by arithmetic; least `o_avail_cells` 111, never below zero | `make test`, top `deep_m4_window` |
+| Review SP1: one-beat frames and a maximum frame from admission in the same window | reached 9 times with one or two one-beat frames (not hand-overs, which need 830 cells in admission's view); least `o_avail_cells` 112 | `make test`, top `deep_sp1_window` |
+| Review SP2 at the reset values: local TX pauses classes 0 to 6, classes 6 and 7 spill by the pool-low rule | class 7 delivered 150 of 150 frames within 19,000 cycles while the others were paused; paused class 6 (spilled at 189 cells) never above 189 cells, no class 6 frame on writer 1 | `make test`, top `deep_sp2_paused` |
+| Register floors that would stop a class or a timer | `QUANTA_STEP` 0, 3, bit 11 alone and strobed writes that merge to 0 or 3 refused with PSLVERR and the register kept, 4 taken; `DRR_QUANTUM` 0, bit 16 alone and strobed writes that merge to 0 refused on both ports, 1 taken | `make test`, regs `map_limits`, `map_access`; top `reg_map`, `reg_walk`, `reg_header`, `spec_quanta_zero` |
+| Strict priority and deficit round robin on span TX | five class 7 frames, then five class 6, then 13, 31 and 46 of the first 90 round-robin frames of classes 0 to 2 against 15, 30 and 45 from quanta of 1,500, 3,000 and 4,500 bytes | `make test`, top `spec_strict_drr` |
+| Refresh period across a `PAUSE_TIME` write during XOFF | next refresh 4,196 cycles after the XOFF frame (old half time 4,194.3), the one after 1,048 cycles (new half time 1,048.6), both carrying the new time | `make test`, top `spec_pause_time_change` |
+| Counter event delays of the register map (`RX_FRAMES` 2 cycles, `PFC_RX` 3) | 400 back-to-back reads exact, 88 and 4 of them with a frame at the boundary | `make test`, top `spec_counter_delay` |
 | Reserve kept with spilling disabled (review M3) | at 300 free cells with class 2 spilling and `SPILL_CTRL.enable` clear, a class 3 jumbo frame is dropped as an overrun and no hand-over is taken below the reserve | `make test`, adm `s2l_reserve_off` |
 | Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101`, which lost 90 frames before the packer fix, passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
 | Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
@@ -301,21 +308,21 @@ weakness found by probing or reasoning.
   previous revision's run, because the table's line numbers in `gtm_adm` have
   moved (the runner finds each row's line by its text, so the run is not
   affected).
-- CI: `.ci/run` on a clean clone of this revision with an empty HOME passed
-  in 25.8 min of wall time and 133.7 min of CPU time on this machine (8 cores):
-  lint 13 s, elab 34 s, bench builds 524 s with formal's 710 s beside them,
-  test 248 s, coverage 3 s, planted faults 966 s (29 caught, M07 waived). The
-  top bench build alone takes about 45 min of CPU, and a planted fault that
-  changes a file the compiler cache holds in few pieces (M25) rebuilds most of
-  the top bench. A 2-core machine has not been tried.
-- Long runs (`make test-top-long`) were not run on this revision.
-  `lossless_100km`, `lossless_mix_100km`, `r11_refresh_100`, `line_rate` and
-  `deep_r1_eight_100km` ran on RTL before the previous revision's admission,
-  packer and file-split changes, and `r11_refresh_25`, `r11_refresh_50` on
-  earlier RTL still. `line_rate_100km` now waits one fiber delay so that its
-  pauses drive the deep buffer past XOFF; its earlier stimulus never reached
-  XOFF (peak 603,616 bytes against a shared pool of 1,000,000), and the new one
-  has not been run.
+- CI: `.ci/run` on a clean clone of the previous revision with an empty HOME
+  passed in 25.8 min of wall time and 133.7 min of CPU time on an 8-core
+  machine. This revision adds 21 top-level tests and planted faults that run
+  top-level tests, and a run of `.ci/run` on it was stopped before its end, so
+  its time is not measured. The top bench build alone takes about 45 min of
+  CPU. A 2-core machine has not been tried.
+- Long runs (`make test-top-long`, all 15 pass in 15 minutes at five at a
+  time) ran on the RTL and testbench before this revision's register floors,
+  pause-reaction checker and deep-path test changes. The rates the link
+  partners print in those runs are averaged from first to last frame,
+  including pauses, so they are not data rates.
+- A lossless frame that arrives with its error flag, or a giant, and finds no
+  room at admission is counted as an overrun drop and raises the overrun
+  interrupt cause, although it would have been discarded anyway
+  (`doc/registers.rst`); no test checks it.
 - The counter tests at the top and in the `gtm_regs` bench preset counters
   through the counter register file's simulation model, and the `gtm_regs`
   bench places some cases by reading the store's sweep position and fold
