@@ -158,7 +158,7 @@ quoted as written.
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.2% lines (2,831 of 2,854), 98.0% branches (1,146 of 1,169), 32 of 32 cover points hit, over 225 test runs, on the previous revision (not re-measured on this one) | `make test` then `make coverage` |
-| Planted faults | 31 of 31 rows run caught (16 by RTL assertions, 13 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived; the `adm` rows and M36, M37 ran on this revision's RTL, the others on an earlier one | `make mutants` (in CI) |
+| Planted faults | 31 of 31 rows run caught (16 by RTL assertions, 13 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived; each row's result is from the revision named in its table line (the `adm` rows and M36, M37 on the previous revision) | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (the Verilator step and the C++ build run by hand in two parts) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
