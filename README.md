@@ -303,11 +303,15 @@ weakness found by probing or reasoning.
   the five modules whose code changed). `gtm_regs` with the floors was
   synthesized alone (`make synth SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
-  the 29 caught rows, 16 are caught by assertions inside the RTL rather than by
-  a test's own check. The result columns of `dv/mutants.tsv` still hold the
-  previous revision's run, because the table's line numbers in `gtm_adm` have
-  moved (the runner finds each row's line by its text, so the run is not
-  affected).
+  the 31 caught rows, 16 are caught by assertions inside the RTL rather than by
+  a test's own check. Five more faults were written and their run did not end
+  in time, so they are not in the table: the scheduler committing without the
+  queued wire-time limit and the local scheduler's pause input tied low
+  (against `deep_s2_guarantee_seed3` and `_seed11`), the guarantee taken from
+  every free cell (against `deep_m4_window`; the spill bench catches the same
+  fault as M36), and a paused class refilling outside its guarantee or
+  draining through (against `deep_sp2_paused`). Until they run, no top test
+  is shown to fail on the old M4 and SP2 rules.
 - CI: `.ci/run` on a clean clone of the previous revision with an empty HOME
   passed in 25.8 min of wall time and 133.7 min of CPU time on an 8-core
   machine. This revision adds 21 top-level tests and planted faults that run
