@@ -780,7 +780,6 @@ Not covered yet
   the PFC counters).
 - DRR weights and strict priority are measured only in ``spec_strict_drr``,
   with one frame size and no pause during the release.
-- Functional cover points are not collected yet.
 - Rules of the interface specification with no top-level test: two XOFF
   changes merged into one PFC frame or held by the 48-cycle spacing, the
   delay from an ``XOFF`` change to the PFC frame, a received PFC frame

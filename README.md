@@ -323,6 +323,11 @@ weakness found by probing or reasoning.
   pause-reaction checker and deep-path test changes. The rates the link
   partners print in those runs are averaged from first to last frame,
   including pauses, so they are not data rates.
+- Some rules of the interface specification have no top-level test yet
+  (listed in the test plan under "Not covered yet"), among them two XOFF
+  changes merged into one PFC frame, `STRICT` or `DRR_QUANTUM` written in
+  mid-round, malformed `tkeep`, and W beats ahead of their AW or interleaved
+  read beats, which the HBM slave model never produces.
 - A lossless frame that arrives with its error flag, or a giant, and finds no
   room at admission is counted as an overrun drop and raises the overrun
   interrupt cause, although it would have been discarded anyway
