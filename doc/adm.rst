@@ -92,8 +92,8 @@ is part of ``HDRM_EXTRA``. The unit testbench (``make unit-adm``, tests
 ``l2s_latency`` and ``s2l_latency``) measures 6 cycles from an EOF to XOFF and
 from a credit to XON.
 
-A configuration field written in cycle ``t`` reaches ``o_xoff`` no later than
-the cycle below.
+A configuration field whose write has ``PREADY`` in cycle ``t`` reaches
+``o_xoff`` no later than the cycle below.
 
 .. list-table::
    :header-rows: 1

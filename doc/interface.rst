@@ -159,7 +159,9 @@ otherwise, so every beat offered outside reset is taken. The block sustains
 line rate on both receive ports, and the MACs never need receive
 backpressure. Each receive port carries at most two beats in any three
 consecutive cycles, which a MAC delivering at its line rate meets (a full beat
-is 2.05 cycles of line time at 100 Gb/s). The bound on the spill exit rests on
+is 2.05 cycles of line time at 100 Gb/s), except where frames follow each
+other back to back and one of them ends with a beat of 1 to 9 bytes (frames
+of 65 to 69 bytes, for example). The bound on the spill exit rests on
 this rule for the span port. A port that breaks it still has every beat taken
 and nothing lost, but the 48-cycle bound on a join in pool B no longer holds.
 
@@ -225,7 +227,11 @@ Transmit ports
   smaller area a spilled frame can be dropped for want of a segment, which is
   counted (``SEG_DROP_FRAMES``) and raises an interrupt cause. A lossless
   frame is dropped at admission only when no buffer can take it (an overrun),
-  which is counted and raises an interrupt cause.
+  which is counted and raises an interrupt cause. XOFF follows the buffer
+  counts alone, so this also needs an HBM controller that answers writes
+  within about 630 ns (32 blocks of 248 record bytes at 12.5 GB/s). With a
+  slower one, or with long stalls on the write channels, the staging fills
+  and lossless frames are dropped as overruns.
 - PFC frames of our own are inserted between frames, ahead of any waiting data
   frame, and are never paused. Their layout is given in the PFC section.
 - A data frame starts only when at most two cycles of wire time at the
@@ -256,6 +262,9 @@ Flow control
   holds ``tready`` low more than its line rate needs therefore delays frames
   committed before the pause without counting against the bound. With a MAC
   that takes beats at its line rate the count is the plain number of cycles.
+  With a MAC that takes beats below its line rate, each of our own PFC frames
+  beyond the first that is placed ahead of the frame adds its 84 wire bytes
+  to the 32 cycles.
 - Pool A's admission sends PFC on local TX, pool B's on span TX. A sent XOFF
   names every priority that maps to an XOFF class through the receive map of
   that direction, with the port's pause time. A class that has just gone XON is
@@ -282,8 +291,10 @@ HBM master
   one per tag, ``ARLEN`` 3, ``ARSIZE`` 6, INCR, 256-byte aligned. Reads with
   different IDs may return in any order, and their beats may interleave.
   ``RLAST`` must be on the fourth beat of each burst. Reads of different
-  classes are issued in round-robin order, at most one every four cycles, and
-  a checker must treat their order as free.
+  classes are issued in round-robin order, and a checker must treat their
+  order as free. A read is queued at most one every four cycles, and the
+  queue holds two, so after ``ARREADY`` has been low two reads can be
+  accepted in consecutive cycles.
 - A tag is reused only after its burst has been unpacked, some cycles after
   its ``RLAST``, so a new read never reuses a tag in the cycle its ``RLAST``
   is accepted.
@@ -352,9 +363,12 @@ Where requests meet
        transmit port is doing
    * - Two PFC frames for one priority
      - The later one's time replaces the timer
-   * - A received PFC frame loading a timer in the cycle it runs out, or in
-       the cycle ``LOCAL_RATE`` changes
-     - The loaded time wins, and no tick or rescale applies to it
+   * - A received PFC frame loading a timer in the cycle it runs out
+     - The loaded time wins, and no tick applies to it
+   * - A received PFC frame loading a local timer as ``LOCAL_RATE`` changes
+     - A time loaded in the ``PREADY`` cycle of the write is rescaled with the
+       running timers in the next cycle. One loaded in that next cycle wins
+       and is not rescaled
    * - Two XOFF changes of one port, or an XOFF and an XON, before the
        generator offers a frame
      - One frame carries the state when it is offered. A change that returns
@@ -376,15 +390,16 @@ Where requests meet
      - The new value drives the units from the cycle in which ``PREADY`` is
        high. A frame whose first beat is accepted at the receive port in the
        first access cycle of the write or later is classified and admitted
-       with the new value of the PCP map, default class, lossless mask,
-       spill enable and spill limits, and an earlier frame with the old
-       value. A frame keeps the class it was given at its first beat, so
-       frames that change class across the write may leave in either order
-       with respect to each other. The
-       thresholds follow the delays of the admission section. The schedulers
-       use the new ``STRICT`` and ``DRR_QUANTUM`` from the ``PREADY`` cycle,
-       and deficits are kept. A rate change applies at once and rescales
-       running local timers
+       with the new value of the PCP map, default class and spill limits,
+       and an earlier frame with the old value. The lossless mask and spill
+       enable apply likewise from a frame accepted one cycle before the
+       first access cycle. A frame keeps the class it was given at its first
+       beat, so frames that change class across the write may leave in
+       either order with respect to each other. The thresholds follow the
+       delays of the admission section. The schedulers use the new
+       ``STRICT`` and ``DRR_QUANTUM`` from the ``PREADY`` cycle, and deficits
+       are kept. A rate change applies at once and rescales running local
+       timers
    * - Counter events and register accesses in one cycle
      - As the register map states
    * - Read bursts of different classes

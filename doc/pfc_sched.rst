@@ -169,14 +169,14 @@ Timing of a received pause, for a time ``T`` that is not zero:
 - an XON (time zero) clears the pause bit in cycle 3.
 
 When ``local_rate`` changes, every running local timer (the eight receive
-timers and the transmit refresh timer) is rescaled in the next cycle so the
-remaining time in nanoseconds is kept. Going to a faster rate the value is
-shifted left by one or two bits, going to a slower rate it is shifted right
-with rounding up, so the remaining time is never shortened and grows by less
-than one quantum of the new rate. No tick is counted in the rescaling cycle,
-and the phase accumulator keeps its fraction. Rate code 3 is reserved and
-behaves as 100 Gb/s. A pause received on one port never changes a timer of the
-other port.
+timers and the transmit refresh timer) is rescaled in the cycle after
+``PREADY`` of the write, so the remaining time in nanoseconds is kept. Going
+to a faster rate the value is shifted left by one or two bits, going to a
+slower rate it is shifted right with rounding up, so the remaining time is
+never shortened and grows by less than one quantum of the new rate. No tick is
+counted in the rescaling cycle, and the phase accumulator keeps its fraction.
+Rate code 3 is reserved and behaves as 100 Gb/s. A pause received on one port
+never changes a timer of the other port.
 
 Sent PFC frames
 ~~~~~~~~~~~~~~~
@@ -333,8 +333,7 @@ commit is still placed ahead of the committed frame without being in that
 commit's count. With a MAC that takes beats at line rate, the 48-cycle spacing
 of our PFC frames keeps this to one frame in the budget. A MAC held below its
 line rate keeps a committed frame waiting longer, so more than one of our PFC
-frames can be placed ahead of it, and each one beyond the first adds its wire
-time beyond the bound.
+frames can be placed ahead of it, which the interface bound allows for.
 
 Sustaining 65-byte frames at 100 Gb/s needs about three frames in flight from
 the pool, and a threshold of 687 bytes leaves room for seven such frames. At

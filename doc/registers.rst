@@ -60,7 +60,9 @@ are ignored, so ``LOCAL_RATE`` is judged on bits 1:0 alone.
 
 The block looks only at cycles with ``PSEL`` and ``PENABLE`` both high, and
 takes the first such cycle outside a transfer as its first access cycle, so a
-transfer without a setup phase is handled and not flagged. ``PADDR``,
+transfer without a setup phase is handled. It is flagged by an assertion
+(``a_master_enable_drops``) only where its access cycle follows a ``PREADY``
+cycle with ``PENABLE`` still high. ``PADDR``,
 ``PWRITE``, ``PWDATA`` and ``PSTRB`` must hold through the access phase. An
 assertion flags a change, and the outcome of such a transfer is not specified.
 

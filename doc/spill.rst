@@ -645,7 +645,9 @@ Latencies and counts
    * - Reads outstanding
      - at most 64, one per tag
    * - Reads and writes issued
-     - at most one burst each every four cycles
+     - at most one burst each every four cycles, into a two-entry address
+       queue each, so after ``ARREADY`` or ``AWREADY`` has been low two bursts
+       can be accepted in consecutive cycles
    * - Writes awaiting a response
      - at most 32
    * - ``o_ret`` after ``i_pb_append``
