@@ -292,8 +292,9 @@ bench's ``tests.txt``.
        wait for a writer-0 idle cycle
      - low
      - One join a cycle in round-robin order. The interface specification
-       limits a receive port to two beats in any three cycles, so a join is
-       taken within 24 cycles of its request. Round robin is used in place of
+       limits a receive port to two beats in any three cycles (with the
+       exceptions it names), so a join is taken within 24 cycles of its
+       request. Round robin is used in place of
        a fixed priority so that a class that hands over again quickly cannot
        hold back the others
      - No test of two joins in one cycle yet, and no assertion of the bound

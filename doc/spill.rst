@@ -498,14 +498,15 @@ Re-entry during the hand-over
 Join in pool B
   Pool B takes at most one join a cycle, in a cycle with no writer-0 beat, and
   takes the write port from writer 1 in that cycle. Pending joins are taken in
-  round-robin order from the class after the last one joined. The span receive
-  port carries at most two beats in any three cycles (see the interface
-  specification), and neither PFC receive nor admission adds a beat, so writer
-  0 is idle at least once in every three cycles. A join also waits until every
-  writer-1 frame of its class that has ended is appended, which takes at most
-  24 cycles, and the round robin then takes it within 24 more (three for each
-  of the eight classes). A join is therefore taken at most 48 cycles after its
-  request. It is described under the cell pools in the design notes. The join
+  round-robin order from the class after the last one joined. A span MAC that
+  keeps the receive rule of the interface specification delivers at most two
+  beats in any three cycles, and neither PFC receive nor admission adds a
+  beat, so writer 0 is idle at least once in every three cycles. A join also
+  waits until every writer-1 frame of its class that has ended is appended,
+  which takes at most 24 cycles, and the round robin then takes it within 24
+  more (three for each of the eight classes). A join is therefore taken at
+  most 48 cycles after its request. Traffic that breaks the receive rule
+  (named in the interface specification) can delay a join beyond that. It is described under the cell pools in the design notes. The join
   never searches a RAM and needs one link write. The frame table entry it
   implies is written later, at an append.
 
