@@ -366,8 +366,8 @@ Invariants checked by assertions
 - A frame goes to one target only, at a fixed latency, and ``o_pool_valid``
   and ``o_spill_valid`` are never high together.
 - A lossy frame is admitted only while its threshold test is clear.
-- A frame goes to pool B while ``enable`` is set or a class is live in the
-  spill unit only when the reserve test passes.
+- In ``adm_s2l``, a frame goes to pool B while ``enable`` is set or a class
+  is live in the spill unit only when the reserve test passes.
 - A class whose raised bit is set is not in spill mode.
 - A spill bit rises only at a SOF of its class and falls only by a hand-over
   or the idle clear. A frame of a class whose bit is set never goes to the

@@ -557,11 +557,6 @@ module gtm_adm
       (o_spill_valid && o_spill_beat.sof) == spill_sof_dd)
   else $error("gtm_adm: frame start not forwarded at the fixed latency");
 
-  a_pool_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_sof && (target == TGT_POOL) && (i_spill_cfg.enable || spill_live) |-> !pool_low_r)
-  else $error("gtm_adm: frame sent to pool B below its reserve while the spill unit claims cells");
-
   a_lossy_admit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_sof && !i_cfg.lossless[in_class] && fwd |-> !over[in_class])
@@ -594,6 +589,12 @@ module gtm_adm
     a_one_handover_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(epoch_r ^ pool_epoch_r))
     else $error("gtm_adm: two hand-overs waiting for their joins");
+
+    a_pool_reserve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_sof && (target == TGT_POOL) && (i_spill_cfg.enable || spill_live) |-> !pool_low_r)
+    else
+      $error("gtm_adm: frame sent to pool B below its reserve while the spill unit claims cells");
   end
 
   // Use above S + H needs a sender that ignores XOFF, so it is covered here and

@@ -79,6 +79,7 @@ module tb_adm;
   `GTM_ADM_TEST("reserve_off",   t_reserve_off())
   `GTM_ADM_TEST("raised_level",  t_raised_level())
   `GTM_ADM_TEST("handover_room", t_handover_room())
+  `GTM_ADM_TEST("no_reserve",    t_no_reserve())
 
 `undef GTM_ADM_TEST
 `undef GTM_ADM_TEST_OF

@@ -297,3 +297,36 @@
     ext_resv = 0;
     drain();
   endtask
+
+  // POOL A KEEPS NO RESERVE
+  // The spill settings are shared by both units, so adm_l2s sees enable set
+  // and a reserve of 432 cells. With no dequeue and no XOFF, maximum frames of
+  // one lossless class arrive back to back. Pool A is filled to one maximum
+  // frame, so a frame is admitted while the free cells less one are at least
+  // MAX_FRAME_CELLS, and every later frame is an overrun.
+  task automatic t_no_reserve();
+    int sent;
+    int fit;
+    int free_cells;
+    sent = 40;
+    base_cfg(1000000);
+    scfg.enable = 1'b1;
+    scfg.reserve_cells = 13'd432;
+    settle_cfg();
+    for (int c = 0; c < NUM_CLASSES; c++) deq_en[c] = 1'b0;
+    fit = 0;
+    free_cells = pool_size;
+    while (free_cells - 1 >= MAX_FRAME_CELLS) begin
+      fit++;
+      free_cells -= MAX_FRAME_CELLS;
+    end
+    for (int i = 0; i < sent; i++) send(3, MAX_FRAME_BYTES, 1'b0, 0);
+    wait_idle();
+    wait_cycles(40);
+    if (n_accept[3] != fit || n_overrun[3] != sent - fit)
+      fail($sformatf("no reserve: class 3 accepted %0d and overran %0d, expected %0d and %0d",
+                     n_accept[3], n_overrun[3], fit, sent - fit));
+    $display("no reserve: %0d of %0d maximum frames admitted, %0d overruns, %0d cells left free",
+             n_accept[3], sent, n_overrun[3], free_cells);
+    drain();
+  endtask
