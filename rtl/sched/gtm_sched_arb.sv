@@ -38,6 +38,7 @@ module gtm_sched_arb
   logic [CLASS_W-1:0] sel_class_nxt;
   logic sel_valid_r;
   logic [CLASS_W-1:0] sel_class_r;
+  logic [CLASS_W-1:0] rotate_class;  // unsigned, so the sum wraps within the classes
   logic [CLASS_W-1:0] offset;
   logic found;
 
@@ -53,7 +54,8 @@ module gtm_sched_arb
   // Credit vector rotated so bit 0 is the class after the current turn
   always_comb begin
     for (int i = 0; i < NUM_CLASSES; i++) begin
-      rotated[i] = drr_credit[CLASS_W'(int'(turn_r)+1+i)];
+      rotate_class = turn_r + CLASS_W'(i + 1);
+      rotated[i]   = drr_credit[rotate_class];
     end
     offset = '0;
     found  = 1'b0;
