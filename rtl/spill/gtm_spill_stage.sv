@@ -48,21 +48,31 @@ module gtm_spill_stage
   logic [   PTR_W-1:0] commit_ptr_r;
   logic [   LEN_W-1:0] frame_bytes_r;
   logic [   WORDS-1:0] odd_valid_r;  // second beat of the word is part of the frame
+  logic [  KEEP_W-1:0] in_keep;
+  logic [  DATA_W-1:0] in_data;  // null bytes of a tlast beat cleared
   logic                ram_we;
   logic [2*DATA_W-1:0] ram_wdata;
   logic [   LEN_W-1:0] frame_len;
   logic                good_eof;
   logic                bad_eof;
 
+  // Record padding comes from the bytes past the count, which must be zero
+  always_comb begin
+    for (int i = 0; i < KEEP_W; i++) begin
+      in_keep[i] = !i_in_beat.eof || (i_in_beat.nbytes >= NBYTES_W'(i));
+      in_data[i*8+:8] = in_keep[i] ? i_in_beat.data[i*8+:8] : 8'h00;
+    end
+  end
+
   always_comb begin
     ram_we    = 1'b0;
-    ram_wdata = {i_in_beat.data, even_data_r};
+    ram_wdata = {in_data, even_data_r};
     if (i_in_valid) begin
       if (even_full_r) begin
         ram_we = 1'b1;
       end else if (i_in_beat.eof) begin
         ram_we    = 1'b1;
-        ram_wdata = {i_in_beat.data, i_in_beat.data};
+        ram_wdata = {in_data, in_data};
       end
     end
   end

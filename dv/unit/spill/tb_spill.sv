@@ -248,6 +248,7 @@ module tb_spill;
   logic [NUM_CLASSES-1:0] pb_epoch_q = '0;
   int     handovers[NUM_CLASSES];
   bit     sof_wait = 1'b0;
+  int     null_fill = -1;               // value of the bytes past tkeep on a tlast beat, -1 for the pattern
   longint next_sof_cycle = 0;
   longint pace_x1000 = 0;
 
@@ -813,6 +814,11 @@ module tb_spill;
         beat.err = beat.eof && f.err;
         beat.epoch = cur_epoch;
         beat.data = beat_data(cur_id, f.len, cur_beat);
+        if (beat.eof && null_fill >= 0) begin
+          for (int k = last_bytes; k < BEAT_BYTES; k++) begin
+            beat.data[k*8+:8] = 8'(null_fill);
+          end
+        end
         drive = 1'b1;
         cur_beat++;
         if (beat.eof) begin
@@ -1462,6 +1468,7 @@ module tb_spill;
   `include "tb_spill_tests.svh"
   `include "tb_spill_tests_faults.svh"
   `include "tb_spill_limit_tests.svh"
+  `include "tb_spill_tests_stage.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1518,6 +1525,7 @@ module tb_spill;
   `SPILL_TEST({"guarantee_reserve_full"},           test_guarantee_reserve(400))
   `SPILL_TEST({"seg_min_eight"},                    test_seg_min_eight())
   `SPILL_TEST({"drain_resv"},                       test_drain_resv())
+  `SPILL_TEST({"null_padding"},                     test_null_padding())
 
 `undef SPILL_TEST
 
