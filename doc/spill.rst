@@ -616,9 +616,16 @@ any of these holds:
 - any bit of ``i_spill_mode`` is set, or ``i_in_valid`` is high;
 - the unit's epoch of any class differs from ``i_adm_epoch``;
 - staging holds a beat, the packer holds a frame, an unwritten record or a
-  pending write, a segment request or release is pending, a write awaits its
+  pending write, a segment request is pending, a segment release waits for
+  the unpacking of its last block or for the free list, a write awaits its
   response, a read is outstanding or reserved, the unpacker holds part of a
   frame, a drop return is queued, or a ring is not caught up.
+
+A segment whose last block has been unpacked but whose successor has not been
+looked up does not hold the enable. The lookup needs a later record of the
+class, which can be long in coming (the class may have no traffic, or its
+frames may be dropped for want of a segment), and that record runs the clock
+until the lookup has released the segment.
 
 Because the enable is forced high in reset, a reset of one cycle reaches every
 gated flop. The ``adm_s2l`` rule that the spill bit rises at least one cycle

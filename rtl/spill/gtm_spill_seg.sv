@@ -254,8 +254,11 @@ module gtm_spill_seg
   end
 
   assign o_used = used_r;
-  assign o_busy = rel_valid || link_valid || list_rd_pending_r || o_look_done || (|consumed_r)
-                  || (|passed_r) || (|release_r);
+  // A consumed segment can wait for good, as the newest of a class with no
+  // later record, so it leaves the clock free. That record runs the clock
+  // until its successor lookup has released the segment.
+  assign o_busy = rel_valid || link_valid || list_rd_pending_r || o_look_done || (|passed_r)
+                  || (|release_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

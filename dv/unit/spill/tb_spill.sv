@@ -1526,6 +1526,7 @@ module tb_spill;
   `SPILL_TEST({"seg_min_eight"},                    test_seg_min_eight())
   `SPILL_TEST({"drain_resv"},                       test_drain_resv())
   `SPILL_TEST({"null_padding"},                     test_null_padding())
+  `SPILL_TEST({"seg_release_idle"},                 test_seg_release_idle())
 
 `undef SPILL_TEST
 

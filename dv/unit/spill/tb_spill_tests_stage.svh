@@ -1,4 +1,4 @@
-// Tests of record padding, included in tb_spill after the main tests.
+// Tests of record padding and segment release, included in tb_spill after the main tests.
 
   // RECORD PADDING
   // Every frame's tlast beat carries 0xA5 in the bytes past its count. The
@@ -81,5 +81,101 @@
       $display("%0d records match the frames, %0d padding bytes zero", pack_ids[2].size(), pad_bytes);
     end
     release_ring(2);
+    finish_test();
+  endtask
+
+  // SEGMENT RELEASE IN AN IDLE UNIT
+  // Class 0 fills its first segment to the last lane of block 255, the other
+  // classes take the rest of the nine-segment area, and the later frames of
+  // class 0 are dropped for want of a segment. Once the rings drain, class 0
+  // keeps that segment as its newest until its next record takes another, so
+  // nothing is pending that needs the clock. The next record of class 0 must
+  // then release it.
+  function automatic int free_segments();
+    return int'(cfg.seg_count) - int'(u_dut.u_seg.fresh_r) + int'(u_dut.u_seg.stored)
+           + int'(u_dut.u_seg.ready_valid_r);
+  endfunction
+
+  task automatic expect_idle_unit(input string step);
+    int waited;
+    waited = 0;
+    while (clk_en) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("%s: o_clk_en still high 2000 cycles after the rings drained (segment manager busy %b)",
+                       step, u_dut.u_seg.o_busy));
+      end
+    end
+    repeat (200) begin
+      @(posedge clk);
+      if (clk_en) begin
+        fail($sformatf("%s: o_clk_en rose while idle", step));
+      end
+    end
+    if (int'(seg_used) != NUM_CLASSES || free_segments() != int'(cfg.seg_count) - NUM_CLASSES) begin
+      fail($sformatf("%s: %0d segments in use and %0d free of %0d, one held by each of the %0d classes expected",
+                     step, seg_used, free_segments(), cfg.seg_count, NUM_CLASSES));
+    end
+    $display("%s: o_clk_en low %0d cycles after the drain, %0d segments in use, %0d free", step, waited,
+             seg_used, free_segments());
+  endtask
+
+  task automatic test_seg_release_idle();
+    start();
+    cfg.seg_count <= SEG_CNT_W'(SEG_AREA_MIN);
+    allow_loss = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      entry_mode[c] = 1;
+      hold_ring(c);
+    end
+
+    // 6 x 1,153 + 1,018 = 7,936 record lanes, exactly one segment
+    for (int i = 0; i < 6; i++) begin
+      push_frame(0, MAX_FRAME_BYTES);
+    end
+    push_frame(0, 8136);
+    wait_sent();
+    wait_cycles(2000);
+    for (int i = 0; i < 8; i++) begin
+      for (int c = 1; c < NUM_CLASSES; c++) begin
+        push_frame(c, MAX_FRAME_BYTES);
+      end
+    end
+    push_frame(0, 1000);
+    push_frame(0, 1000);
+    wait_sent();
+    wait_for_flush();
+    if (seg_of_class[0].size() != 1) begin
+      fail($sformatf("class 0 wrote to %0d segments, one expected", seg_of_class[0].size()));
+    end
+    if (drop_charge[0] != longint'(2 * charge_of(1000))) begin
+      fail($sformatf("class 0 returned %0d bytes as dropped, its two last frames hold %0d", drop_charge[0],
+                     2 * charge_of(1000)));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      release_ring(c);
+    end
+    wait_quiet(400_000);
+    settle_losses();
+    $display("%0d frames dropped for want of a segment", ev_seg_drop);
+    expect_idle_unit("after the drops");
+
+    // the next record of class 0 takes a new segment and frees the full one,
+    // with local TX paused so that the frame cannot drain through
+    hold_ring(0);
+    push_frame(0, 1000);
+    wait_sent();
+    wait_for_flush();
+    release_ring(0);
+    wait_quiet(200_000);
+    if (seg_of_class[0].size() != 2) begin
+      fail($sformatf("class 0 wrote to %0d segments after its next record, two expected",
+                     seg_of_class[0].size()));
+    end
+    expect_idle_unit("after the next record");
+    if (lost_frames != ev_seg_drop) begin
+      fail($sformatf("%0d frames lost for %0d seg_drop events", lost_frames, ev_seg_drop));
+    end
     finish_test();
   endtask
