@@ -17,7 +17,9 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 --output-groups 0 \
              -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
              --coverage-line --coverage-user dv/coverage/coverage.vlt
-UNITS     := cell adm spill ram regs
+UNITS     := cell adm spill ram regs sched
+# Benches run in Icarus, four-state and without coverage data
+ICARUS_UNITS := sched
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
 MUTANT_IDS   ?=
@@ -164,6 +166,12 @@ $(BUILD)/unit-%/Vtb: $(RTL_SRCS) $$(wildcard dv/unit/$$*/*) $(wildcard dv/bfm/*)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/tb.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$*/obj -o ../Vtb
 
+# The RTL's concurrent assertions, which Icarus cannot parse, are left out
+# with SYNTHESIS. They run in the Verilator benches.
+$(BUILD)/unit-sched/Vtb: $(RTL_SRCS) $(wildcard dv/unit/sched/*)
+	mkdir -p $(BUILD)/unit-sched
+	iverilog -g2012 -DSYNTHESIS -s tb_sched -o $@ -c dv/unit/sched/tb.f
+
 $(BUILD)/top/Vtb: $(RTL_SRCS) sw/gtm_regs.h $(wildcard dv/tb/*) $(wildcard dv/bfm/*) $(wildcard dv/model/*) \
                   $(wildcard dv/formal/sva/*) dv/coverage/coverage.vlt
 	mkdir -p $(BUILD)/top
@@ -238,6 +246,7 @@ mutants:
 # its binary runs first. A failing test fails the target after the figures.
 .PHONY: coverage
 coverage: $(SUMMARIES)
-	python3 scripts/coverage.py $(BUILD)/cov dv/coverage/exclusions doc/test_plan.rst $(SUITES)
+	python3 scripts/coverage.py $(BUILD)/cov dv/coverage/exclusions doc/test_plan.rst \
+	  $(filter-out $(addprefix unit-,$(ICARUS_UNITS)),$(SUITES))
 	@$(call sum_results,$(SUMMARIES),$(words $(SUITES))) >/dev/null || \
 	  { echo "coverage: the figures include failed tests"; exit 1; }

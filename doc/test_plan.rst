@@ -435,7 +435,7 @@ Tests in make test-top
 Coverage
 --------
 
-``make coverage`` builds every unit bench and the top-level testbench again
+``make coverage`` builds every Verilator unit bench and the top-level testbench again
 with Verilator's line and user coverage, runs the same test lists, merges the
 data of every run with ``verilator_coverage`` and counts ``rtl/`` only
 (``scripts/coverage.py``). A line is a source line inside a block that
@@ -759,6 +759,36 @@ place their case.
 The bench does not drive ``PENABLE`` high with ``PSEL`` low, because the
 block's assertion flags it and fails the run. A counter is never carried
 through 2^32 by events alone.
+
+Arbiter unit bench
+------------------
+
+``make unit-sched`` builds ``dv/unit/sched`` in Icarus and runs
+``dv/unit/sched/tests.txt``. The bench drives ``gtm_sched_arb`` alone from
+reset in four-state simulation, where a vector read with an index out of its
+range gives X, which Verilator's two-state simulation never shows. Every class
+has a quantum of 1,500 bytes, and every pick is charged 1,500 bytes in the next
+cycle. In every cycle after reset both outputs must be known, and a pick must
+be of a class that was eligible when it was made and, while a strict class is
+eligible, of the highest such class. The bench counts no coverage, and the
+RTL's concurrent assertions are left out because Icarus cannot parse them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``drr_rotation``
+     - Every class eligible for 2,000 cycles, then only classes 4 to 7 for
+       1,000. In each phase every eligible class is picked, no other class
+       is, and the pick counts differ by at most one
+   * - ``drr_upper_paused``
+     - Classes 0 to 3 ready but paused from reset for 1,000 cycles, then every
+       class eligible for 1,000, with the same checks
+   * - ``strict_priority``
+     - Classes 5 and 7 strict. With every class eligible only class 7 is
+       picked, without class 7 only class 5, and without both the other six
+       share by round robin with the checks above
 
 Not covered yet
 ---------------

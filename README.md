@@ -94,7 +94,7 @@ whole run.
 | `make lint` | Verilator `-Wall` and slang on the whole block, the C header against the register tables, and the RTL against `verible-verilog-format` |
 | `make elab` | Yosys reads the block and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make benches` | builds every bench without running a test |
-| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, `gtm_regs` and the ASAP7 RAM mapping) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
+| `make test` | unit benches (`gtm_cell`, `gtm_adm`, `gtm_spill`, `gtm_regs`, the ASAP7 RAM mapping, and `gtm_sched_arb` in Icarus, four-state and without coverage) and the top-level tests, self-checking, fixed seeds, `TEST_JOBS` (4) tests at a time, each stopped and failed after `TEST_TIMEOUT` (1,200 s). Every Verilator bench counts coverage. Tests listed in `dv/tests/known_failures.txt` run and report their failure without failing the target |
 | `make formal` | SymbiYosys proofs (spill ordering rule, FIFOs, cell allocator with its own checks, one writer per class and append progress with joins in the cell pool, one writer per tail and the join after the last writer-1 append across a pool B hand-over) and bounded checks (cell conservation with and without hand-overs, read order and list position across a hand-over); any result other than a pass, including a time-out of 1,800 s, fails |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, with the exclusions in `dv/coverage/exclusions` and the test plan's cover points; fails below 90% or when a test that is not a known failure left no data |
 | `make mutants` | planted one-line faults (deliberate test bugs) from `dv/mutants.tsv`, each applied to a copy of the tree and run against its test, which must first pass on the unchanged tree; a row whose line is missing or ambiguous fails the target. Outcomes go to `build/mutants/results.tsv`, and `scripts/mutants.py record` copies them into the table with their commit |
