@@ -431,6 +431,31 @@ Tests in make test-top
        ``tlast``. The pause checker counts that delay at line rate (11.1 to
        25.2 cycles), and each test fails if no such start occurs
      - Pause reaction under transmit backpressure
+   * - ``adm_l2s_no_reserve``
+     - ``L2S_POOL_LIMIT`` 1,000,000 and ``SPILL_CTRL.enable`` at its reset
+       value 1. The far extender pauses class 3, and the local switch sends
+       250 frames of 1,500 bytes (24 cells) of class 3 back to back. With the
+       class still paused, ``POOL_A_FREE`` must read 121 to 144 (the room test
+       stops admission one frame or less before 145 free cells),
+       ``L2S_TOTAL`` must be the accepted frames' cells and add up with
+       ``POOL_A_FREE`` to 4,088, every other frame must be counted in
+       ``L2S_OVERRUN_DROP``, no XOFF may be sent, and ``IRQ_STATUS`` must hold
+       ``l2s_overrun`` alone, with ``o_irq`` rising one cycle after
+       ``IRQ_ENABLE`` is written. After the release the accepted frames leave
+       span TX once and in order and the missing ones are exactly the
+       counted overruns
+     - Pool A has no spill reserve
+   * - ``deep_seg_drop_idle``
+     - ``SEG_COUNT`` 9, ``RESERVE_CELLS`` 317, every ``REFILL_CELLS`` 448 and
+       ``SPILL_CELLS`` drawn from 449 to 468. Every class is paused on local
+       TX while 300 frames of random classes and 60 to 9,212 bytes arrive, and
+       some must be dropped for want of a segment. After the release and the
+       drain, and 12,000 idle cycles, ``SPILL_MODE`` must read 0,
+       ``POOL_B_FREE`` 4,080 and ``S2L_TOTAL`` 0, every frame must have left
+       once and in order or be counted in ``SEG_DROP_FRAMES``, and writes of
+       ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` must be taken
+       without ``PSLVERR``
+     - Spill clock enable after segment drops
 
 Coverage
 --------
