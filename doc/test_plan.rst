@@ -795,7 +795,11 @@ range gives X, which Verilator's two-state simulation never shows. Every class
 has a quantum of 1,500 bytes, and every pick is charged 1,500 bytes in the next
 cycle. In every cycle after reset both outputs must be known, and a pick must
 be of a class that was eligible when it was made and, while a strict class is
-eligible, of the highest such class. The bench counts no coverage, and the
+eligible, of the highest such class. The arbiter sees a charge two picks after
+its pick, so by the scheduler policy a turn can take three picks of one class
+and a deficit can fall to minus three frames. The pick counts of a phase
+therefore differ by at most three when the phase starts with equal deficits
+and by at most six when it does not. The bench counts no coverage, and the
 RTL's concurrent assertions are left out because Icarus cannot parse them.
 
 .. list-table::
@@ -806,7 +810,7 @@ RTL's concurrent assertions are left out because Icarus cannot parse them.
    * - ``drr_rotation``
      - Every class eligible for 2,000 cycles, then only classes 4 to 7 for
        1,000. In each phase every eligible class is picked, no other class
-       is, and the pick counts differ by at most one
+       is, and the pick counts keep within the spread above
    * - ``drr_upper_paused``
      - Classes 0 to 3 ready but paused from reset for 1,000 cycles, then every
        class eligible for 1,000, with the same checks

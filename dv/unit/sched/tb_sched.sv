@@ -7,6 +7,8 @@ module tb_sched;
   localparam int RESET_CYCLES = 8;
   localparam int NUM_PHASES = 4;
   localparam int MAX_ERRORS = 20;
+  localparam int SPREAD_EQUAL = 3;  // pick counts from equal deficits
+  localparam int SPREAD_CARRIED = 6;  // pick counts after unequal deficits
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -101,8 +103,14 @@ module tb_sched;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Every class of the mask picked, no other, and the counts within one of each other
-  task automatic check_shares(input int number, input logic [NUM_CLASSES-1:0] mask);
+  // Every class of the mask picked, no other, and the counts within the spread
+  // of the policy. A class keeps its turn while its deficit is not negative,
+  // and the arbiter sees the charge of a pick two picks later (registered
+  // choice, charge in the next cycle), so a turn can take three picks and a
+  // deficit can reach minus three frames. Counts from equal deficits then
+  // differ by at most three, and by at most six after a phase that left the
+  // deficits unequal.
+  task automatic check_shares(input int number, input logic [NUM_CLASSES-1:0] mask, input int spread);
     int least;
     int most;
     string counts;
@@ -121,7 +129,8 @@ module tb_sched;
       end
     end
     $display("phase %0d: eligible %b, picks of classes 0 to 7:%s", number, mask, counts);
-    if (most - least > 1) error($sformatf("phase %0d: pick counts differ by %0d", number, most - least));
+    if (most - least > spread)
+      error($sformatf("phase %0d: pick counts differ by %0d, more than %0d", number, most - least, spread));
   endtask
 
   task automatic check_only(input int number, input int cls);
@@ -154,15 +163,15 @@ module tb_sched;
       run_phase(0, 8'hFF, 8'hFF, 2000);
       run_phase(1, 8'hF0, 8'hF0, 1000);
       run_phase(2, 8'h00, 8'h00, 8);
-      check_shares(0, 8'hFF);
-      check_shares(1, 8'hF0);
+      check_shares(0, 8'hFF, SPREAD_EQUAL);
+      check_shares(1, 8'hF0, SPREAD_CARRIED);
     end else if (test == "drr_upper_paused") begin
       // Classes 0 to 3 queued but paused from reset
       run_phase(0, 8'hFF, 8'hF0, 1000);
       run_phase(1, 8'hFF, 8'hFF, 1000);
       run_phase(2, 8'h00, 8'h00, 8);
-      check_shares(0, 8'hF0);
-      check_shares(1, 8'hFF);
+      check_shares(0, 8'hF0, SPREAD_EQUAL);
+      check_shares(1, 8'hFF, SPREAD_CARRIED);
     end else if (test == "strict_priority") begin
       // Classes 5 and 7 strict, the others under round robin
       run_phase(0, 8'hFF, 8'hFF, 300);
@@ -171,7 +180,7 @@ module tb_sched;
       run_phase(3, 8'h00, 8'h00, 8);
       check_only(0, 7);
       check_only(1, 5);
-      check_shares(2, 8'h5F);
+      check_shares(2, 8'h5F, SPREAD_EQUAL);
     end else begin
       error($sformatf("unknown test %s", test));
     end
