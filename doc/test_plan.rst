@@ -448,8 +448,8 @@ Tests in make test-top
    * - ``deep_seg_drop_idle``
      - ``SEG_COUNT`` 9, ``RESERVE_CELLS`` 317, every ``REFILL_CELLS`` 448 and
        ``SPILL_CELLS`` drawn from 449 to 468. Every class is paused on local
-       TX while 300 frames of random classes and 60 to 9,212 bytes arrive, and
-       some must be dropped for want of a segment. After the release and the
+       TX while 300 frames of random classes and 1,000 to 9,212 bytes arrive,
+       and some must be dropped for want of a segment. After the release and the
        drain, and 12,000 idle cycles, ``SPILL_MODE`` must read 0,
        ``POOL_B_FREE`` 4,080 and ``S2L_TOTAL`` 0, every frame must have left
        once and in order or be counted in ``SEG_DROP_FRAMES``, and writes of

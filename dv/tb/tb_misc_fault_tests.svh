@@ -76,6 +76,7 @@
 
   // IDLE AFTER SEGMENT DROPS
   localparam int SEG_IDLE_FRAMES = 300;
+  localparam int SEG_IDLE_BYTES_LOW = 1000;  // about 190 KB a class, three segments' worth
   localparam int SEG_IDLE_CYCLES = 12_000;
   localparam int SEG_IDLE_REFILL = 448;
   localparam int SEG_IDLE_SPILL_LOW = 449;
@@ -114,7 +115,9 @@
     // Every class held while the frames arrive
     u_local.send_pfc(8'hFF, all_times(65535));
     wait_cycles(300);
-    send_frames(PORT_SPAN, SEG_IDLE_FRAMES, 60, MAX_FRAME_BYTES, 8'hFF);
+    for (int i = 0; i < SEG_IDLE_FRAMES; i++)
+      u_span.queue_frame(new_frame(DIR_S2L, $urandom_range(SEG_IDLE_BYTES_LOW, MAX_FRAME_BYTES),
+                                   $urandom_range(NUM_PRIOS - 1)));
     while (u_span.pending() > 0) wait_cycles(200);
     wait_cycles(2000);
     u_local.send_pfc(8'hFF, all_times(0));
