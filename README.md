@@ -353,3 +353,7 @@ weakness found by probing or reasoning.
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
   block has its length rounded up to 8 bytes (the deep path section states it).
+- The egress arbiter reads its round-robin credit vector with a signed index,
+  which a four-state simulator reads as X for classes 4 to 7, so in Icarus
+  those classes are never served under round robin. The three tests of the
+  arbiter bench (`make unit-sched`) fail on it and are known failures.
