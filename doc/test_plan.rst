@@ -431,11 +431,36 @@ Tests in make test-top
        ``tlast``. The pause checker counts that delay at line rate (11.1 to
        25.2 cycles), and each test fails if no such start occurs
      - Pause reaction under transmit backpressure
+   * - ``adm_l2s_no_reserve``
+     - ``L2S_POOL_LIMIT`` 1,000,000 and ``SPILL_CTRL.enable`` at its reset
+       value 1. The far extender pauses class 3, and the local switch sends
+       250 frames of 1,500 bytes (24 cells) of class 3 back to back. With the
+       class still paused, ``POOL_A_FREE`` must read 121 to 144 (the room test
+       stops admission one frame or less before 145 free cells),
+       ``L2S_TOTAL`` must be the accepted frames' cells and add up with
+       ``POOL_A_FREE`` to 4,088, every other frame must be counted in
+       ``L2S_OVERRUN_DROP``, no XOFF may be sent, and ``IRQ_STATUS`` must hold
+       ``l2s_overrun`` alone, with ``o_irq`` rising one cycle after
+       ``IRQ_ENABLE`` is written. After the release the accepted frames leave
+       span TX once and in order and the missing ones are exactly the
+       counted overruns
+     - Pool A has no spill reserve
+   * - ``deep_seg_drop_idle``
+     - ``SEG_COUNT`` 9, ``RESERVE_CELLS`` 317, every ``REFILL_CELLS`` 448 and
+       ``SPILL_CELLS`` drawn from 449 to 468. Every class is paused on local
+       TX while 300 frames of random classes and 1,000 to 9,212 bytes arrive,
+       and some must be dropped for want of a segment. After the release and the
+       drain, and 12,000 idle cycles, ``SPILL_MODE`` must read 0,
+       ``POOL_B_FREE`` 4,080 and ``S2L_TOTAL`` 0, every frame must have left
+       once and in order or be counted in ``SEG_DROP_FRAMES``, and writes of
+       ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` must be taken
+       without ``PSLVERR``
+     - Spill clock enable after segment drops
 
 Coverage
 --------
 
-``make coverage`` builds every unit bench and the top-level testbench again
+``make coverage`` builds every Verilator unit bench and the top-level testbench again
 with Verilator's line and user coverage, runs the same test lists, merges the
 data of every run with ``verilator_coverage`` and counts ``rtl/`` only
 (``scripts/coverage.py``). A line is a source line inside a block that
@@ -759,6 +784,40 @@ place their case.
 The bench does not drive ``PENABLE`` high with ``PSEL`` low, because the
 block's assertion flags it and fails the run. A counter is never carried
 through 2^32 by events alone.
+
+Arbiter unit bench
+------------------
+
+``make unit-sched`` builds ``dv/unit/sched`` in Icarus and runs
+``dv/unit/sched/tests.txt``. The bench drives ``gtm_sched_arb`` alone from
+reset in four-state simulation, where a vector read with an index out of its
+range gives X, which Verilator's two-state simulation never shows. Every class
+has a quantum of 1,500 bytes, and every pick is charged 1,500 bytes in the next
+cycle. In every cycle after reset both outputs must be known, and a pick must
+be of a class that was eligible when it was made and, while a strict class is
+eligible, of the highest such class. The arbiter sees a charge two picks after
+its pick, so by the scheduler policy a turn can take three picks of one class
+and a deficit can fall to minus three frames. The pick counts of a phase
+therefore differ by at most three when the phase starts with equal deficits
+and by at most six when it does not. The bench counts no coverage, and the
+RTL's concurrent assertions are left out because Icarus cannot parse them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``drr_rotation``
+     - Every class eligible for 2,000 cycles, then only classes 4 to 7 for
+       1,000. In each phase every eligible class is picked, no other class
+       is, and the pick counts keep within the spread above
+   * - ``drr_upper_paused``
+     - Classes 0 to 3 ready but paused from reset for 1,000 cycles, then every
+       class eligible for 1,000, with the same checks
+   * - ``strict_priority``
+     - Classes 5 and 7 strict. With every class eligible only class 7 is
+       picked, without class 7 only class 5, and without both the other six
+       share by round robin with the checks above
 
 Not covered yet
 ---------------
