@@ -20,6 +20,7 @@ module gtm_axis_src
   bit        pacing = 1'b1;
   bit        check_ready = 1'b1;  // tready must be high out of reset
   bit        launch_at_reset = 1'b0;  // offer the first beat during reset, for the first cycle after
+  byte unsigned null_byte = 8'hEE;  // tdata bytes past tkeep on the tlast beat
 
   // QUEUES
   gtm_frame  q[$];       // frames to send, each no earlier than its not_before
@@ -55,7 +56,7 @@ module gtm_axis_src
 
   function automatic void present_beat();
     int                count = current.len() - offset;
-    logic [DATA_W-1:0] data = {KEEP_W{8'hEE}};
+    logic [DATA_W-1:0] data = {KEEP_W{null_byte}};
     logic [KEEP_W-1:0] keep = '0;
     if (count > BEAT_BYTES) count = BEAT_BYTES;
     for (int i = 0; i < count; i++) begin

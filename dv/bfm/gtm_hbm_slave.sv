@@ -265,7 +265,153 @@ module gtm_hbm_slave #(
     end
     r_beat = 0;
     r_active = 1'b1;
+    fault_read();
   endtask
+
+  // RECORD FAULTS
+  // A fault is aimed by the block header of the data being returned: the
+  // header must pass its check and name fault_class, and the first fault_skip
+  // such reads are passed over. The last block of a segment is never aimed
+  // at, so a test can follow the record into the next block at the next
+  // address. A header fault stays on its block address for every later read,
+  // so a block read in two parts still shows it when its first lane is
+  // parsed.
+  localparam int LANE_BITS = 64;
+  localparam int BEAT_LANES = DATA_W / LANE_BITS;
+  localparam int BLOCK_LANES = BURST_BYTES / 8;
+  localparam int SEG_BLOCKS = 256;
+  localparam int RECORD_LEN_MIN = 60;
+  localparam int RECORD_LEN_MAX = 9212;
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_FIRST_FLIP = 1;   // bits flipped in the record header at the first lane
+  localparam int FAULT_FIRST_CLASS = 2;  // a well-formed header of the next class at that lane
+  localparam int FAULT_LAST_SLVERR = 3;  // SLVERR on the last beat, data intact
+
+  int          fault_kind = FAULT_NONE;
+  int          fault_class = 0;
+  int          fault_skip = 0;
+  int          fault_first = 0;          // first lane the block must have, 0 for any
+  logic [63:0] fault_mask = '0;
+  int          fault_len_max = 0;        // longest frame of a lane 31 header for SLVERR
+
+  int unsigned fault_seen = 0;           // reads of good blocks of the class
+  int unsigned fault_hits = 0;           // reads altered
+  addr_t       fault_addr = '0;          // block aimed at
+  int          fault_lane = 0;           // lane of the record header aimed at
+  logic [63:0] fault_header = '0;        // that header as written
+  bit          fault_last_beat = 1'b0;   // the burst being returned ends with SLVERR
+
+  task automatic aim_first_header(input int kind, input int cls, input int skip, input int first,
+                                  input logic [63:0] mask);
+    fault_kind = kind;
+    fault_class = cls;
+    fault_skip = skip;
+    fault_first = first;
+    fault_mask = mask;
+    fault_seen = 0;
+    fault_hits = 0;
+  endtask
+
+  task automatic aim_last_beat_error(input int cls, input int skip, input int len_max);
+    fault_kind = FAULT_LAST_SLVERR;
+    fault_class = cls;
+    fault_skip = skip;
+    fault_len_max = len_max;
+    fault_seen = 0;
+    fault_hits = 0;
+  endtask
+
+  function automatic logic [63:0] peek_lane(input addr_t block, input int lane);
+    data_t beat;
+    beat = peek(block + addr_t'((lane / BEAT_LANES) * STRB_W));
+    return beat[(lane % BEAT_LANES)*LANE_BITS+:LANE_BITS];
+  endfunction
+
+  function automatic bit block_header_ok(input logic [63:0] head);
+    return head[63:47] == (head[16:0] ^ head[33:17] ^ {4'b0, head[46:34]} ^ 17'h15A5A);
+  endfunction
+
+  function automatic logic [15:0] record_check(input logic [63:0] head);
+    return head[15:0] ^ head[31:16] ^ head[47:32] ^ 16'hA5C3;
+  endfunction
+
+  function automatic bit record_header_ok(input logic [63:0] head, input int cls);
+    return head[63:48] == record_check(head) && int'(head[16:14]) == cls
+           && int'(head[13:0]) >= RECORD_LEN_MIN && int'(head[13:0]) <= RECORD_LEN_MAX;
+  endfunction
+
+  function automatic logic [63:0] record_header(input int len, input int cls);
+    logic [63:0] head;
+    head = '0;
+    head[13:0] = 14'(len);
+    head[16:14] = 3'(cls);
+    head[63:48] = record_check(head);
+    return head;
+  endfunction
+
+  function automatic logic [63:0] read_lane(input int lane);
+    return r_data[lane/BEAT_LANES][(lane%BEAT_LANES)*LANE_BITS+:LANE_BITS];
+  endfunction
+
+  function automatic void write_lane(input int lane, input logic [63:0] value);
+    r_data[lane/BEAT_LANES][(lane%BEAT_LANES)*LANE_BITS+:LANE_BITS] = value;
+  endfunction
+
+  function automatic void alter_first(input int first);
+    logic [63:0] head;
+    head = read_lane(first);
+    if (fault_kind == FAULT_FIRST_FLIP) write_lane(first, head ^ fault_mask);
+    else write_lane(first, record_header(int'(head[13:0]), (fault_class + 1) % 8));
+    fault_hits++;
+  endfunction
+
+  // Lane 31 holds a record header when the chain of headers from the first
+  // lane reaches it
+  function automatic bit header_at_last_lane(input int first, output logic [63:0] head);
+    int lane;
+    lane = first;
+    head = '0;
+    while (lane > 0 && lane < BLOCK_LANES) begin
+      head = read_lane(lane);
+      if (!record_header_ok(head, fault_class)) return 1'b0;
+      if (lane == BLOCK_LANES - 1) return 1'b1;
+      lane += 1 + (int'(head[13:0]) + 7) / 8;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void fault_read();
+    logic [63:0] block_head;
+    logic [63:0] head;
+    int          first;
+    fault_last_beat = 1'b0;
+    if (fault_kind == FAULT_NONE) return;
+    block_head = read_lane(0);
+    if (!block_header_ok(block_head) || int'(block_head[2:0]) != fault_class) return;
+    first = int'(block_head[15:11]);
+    if (fault_hits > 0) begin
+      if (fault_kind != FAULT_LAST_SLVERR && beat_addr(r_cur.addr) == fault_addr && first != 0)
+        alter_first(first);
+      return;
+    end
+    fault_seen++;
+    if (fault_seen <= fault_skip) return;
+    if ((r_cur.addr / BURST_BYTES) % SEG_BLOCKS == SEG_BLOCKS - 1) return;
+    if (fault_kind == FAULT_LAST_SLVERR) begin
+      if (!header_at_last_lane(first, head) || int'(head[13:0]) > fault_len_max) return;
+      fault_addr = beat_addr(r_cur.addr);
+      fault_lane = BLOCK_LANES - 1;
+      fault_header = head;
+      fault_last_beat = 1'b1;
+      fault_hits++;
+      read_errors++;
+    end else if (first != 0 && (fault_first == 0 || first == fault_first)) begin
+      fault_addr = beat_addr(r_cur.addr);
+      fault_lane = first;
+      fault_header = read_lane(first);
+      alter_first(first);
+    end
+  endfunction
 
   // CHANNEL PROCESS
   always @(posedge i_clk) begin
@@ -381,7 +527,7 @@ module gtm_hbm_slave #(
         o_rvalid <= 1'b1;
         o_rid <= r_cur.id;
         o_rdata <= r_data[r_beat];
-        o_rresp <= r_cur.resp;
+        o_rresp <= (fault_last_beat && r_beat == BURST_BEATS - 1) ? RESP_SLVERR : r_cur.resp;
         o_rlast <= (r_beat == BURST_BEATS - 1);
       end else begin
         o_rvalid <= 1'b0;

@@ -298,6 +298,7 @@ module tb_top;
   `include "tb_handover_cases.svh"
   `include "tb_counter_tests.svh"
   `include "tb_spec_tests.svh"
+  `include "tb_deep_fault_tests.svh"
 `endif
 
   // Cycle watchdog
@@ -330,6 +331,7 @@ module tb_top;
     foreach (handover_test_names[i]) if (handover_test_names[i] == test_name) known = 1'b1;
     foreach (handover_case_tests[i]) if (handover_case_tests[i] == test_name) known = 1'b1;
     foreach (counter_test_names[i]) if (counter_test_names[i] == test_name) known = 1'b1;
+    foreach (deep_fault_test_names[i]) if (deep_fault_test_names[i] == test_name) known = 1'b1;
 `endif
     if (!known) begin
       $display("TEST FAILED: unknown test %s", test_name);
