@@ -244,6 +244,19 @@ weakness found by probing or reasoning.
   refill reads outstanding) at least 5 times and reach it 2 and 1 times,
   because pool B seldom sits in the 322 to 331 cell band with reads
   outstanding. `o_avail_cells` never falls below zero in them.
+- `deep_first_hdr_bad`, `deep_first_hdr_other` and `deep_first_hdr_lane31`
+  fail (known failures): a record header that fails at the first lane of a
+  good block (a flipped check bit, a well-formed header of another class, or
+  either at lane 31) is never skipped. The unpacker ends the skip on the same
+  lane and tries the header again, so the class's ring stops for good,
+  `HBM_LOST_FRAMES` counts about 15,500 runs and the class stays in spill
+  mode.
+- `deep_err_hdr_lane31` fails (known failure): a frame whose record header
+  is in lane 31 of a block read with `SLVERR` leaves local TX with `tuser`
+  clear and is not counted in `HBM_ERR_FRAMES`.
+- `deep_pad_zero` fails (known failure): the padding of a record in HBM
+  holds the bytes past `tkeep` of the frame's last receive beat instead of
+  zero.
 - The 32-cycle pause reaction is counted at the port's line rate
   (`doc/interface.rst`), so cycles in which the MAC holds `tready` low are not
   the block's delay. By reasoning, with no test: while such a MAC keeps a
