@@ -332,6 +332,28 @@ Tests in make test-top
        ``HBM_WR_RESP_ERR`` is 2 and bit 2 of ``IRQ_STATUS`` is set, with the
        accounting of ``deep_slverr_garbage``
      - R6
+   * - ``deep_wr_err_stale``, ``deep_wr_err_stale_seed2``
+     - Class 2 spills alone under a local pause with 300 frames of 60 to
+       9,212 bytes, so its ring starts at segment 0. The pause is released,
+       and 100 to 2,000 cycles later the block is reset for 16 to 25 cycles
+       while HBM keeps its contents. With ``IRQ_ENABLE`` 0x3F and
+       ``FLUSH_CYCLES`` 1 to 64 the class is then paused again, takes 40
+       groups of 1 to 8 frames 50 to 400 cycles apart and is released, twice.
+       In this phase 15% of write bursts fail with ``SLVERR`` or ``DECERR``
+       and leave memory as it was, so a failed block can hold the first run's
+       well-formed copy. Reads are OKAY, with 100 to 500 ns of latency and
+       20% backpressure on every channel. Every local TX frame is at most 144
+       beats and 9,212 bytes (9,216 when flagged), a flagged frame that names
+       one of ours has its own length or that length rounded up to 8, and
+       clean frames match the model once and in order. ``HBM_ERR_FRAMES``
+       equals the flagged frames, ``S2L_SPILL_FRAMES[2]`` less
+       ``REFILL_FRAMES[2]`` equals the frames that never left,
+       ``HBM_LOST_FRAMES`` lies between 1 and that number when it is not
+       zero, ``HBM_WR_RESP_ERR`` equals the error responses given, and the
+       block ends idle with ``SPILL_MODE`` zero. At least one failed write
+       must leave a first-run block above another failed block
+     - Record starts of a bad block, failed writes over a ring left by an
+       earlier run
    * - ``deep_r1_eight``
      - ``SPAN_KM`` 10, every class lossless. A long local pause of every
        class (refreshed every 60,000 cycles) while 700 frames of every size

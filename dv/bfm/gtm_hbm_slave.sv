@@ -152,6 +152,84 @@ module gtm_hbm_slave #(
     return mem.exists(beat_addr(addr));
   endfunction
 
+  // RANDOM WRITE FAILURES AND WRITE RESPONSE BACKPRESSURE
+  // A failed write leaves memory as it was. Each block keeps the reset count
+  // of its last good write, so a failure over data of an earlier run shows.
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  int          wr_fail_percent = 0;
+  int          wr_fail_decerr_percent = 0;
+  int          b_bp_percent = 0;
+  logic [1:0]  wr_fail_code = RESP_SLVERR;
+  int unsigned write_fail_slverr = 0;
+  int unsigned write_fail_decerr = 0;
+  int unsigned write_fail_stale = 0;       // failed writes over data of an earlier run
+  int unsigned write_fail_stale_next = 0;  // of them, next to an earlier failed block below
+  int unsigned error_responses = 0;        // SLVERR or DECERR handshakes on B
+  int unsigned resets_seen = 0;
+  int unsigned written_run[addr_t];        // reset count of the last good write of a block
+  bit          failed_blocks[addr_t];      // failed block addresses since the last clear
+
+  task automatic set_write_failures(input int percent, input int decerr_percent);
+    wr_fail_percent = percent;
+    wr_fail_decerr_percent = decerr_percent;
+  endtask
+
+  task automatic set_bresp_backpressure(input int percent);
+    b_bp_percent = percent;
+  endtask
+
+  task automatic clear_write_failures();
+    write_fail_slverr = 0;
+    write_fail_decerr = 0;
+    write_fail_stale = 0;
+    write_fail_stale_next = 0;
+    error_responses = 0;
+    failed_blocks.delete();
+  endtask
+
+  function automatic bit stale_block(input addr_t addr);
+    addr_t block = addr & ~addr_t'(BURST_BYTES - 1);
+    return written_run.exists(block) && written_run[block] != resets_seen;
+  endfunction
+
+  // Draws no random number while the mode is off, so other tests keep their stimulus
+  function automatic bit random_write_fail(input addr_t addr);
+    addr_t block = addr & ~addr_t'(BURST_BYTES - 1);
+    if (wr_fail_percent == 0 || int'(next_random() % 100) >= wr_fail_percent) begin
+      written_run[block] = resets_seen;
+      return 1'b0;
+    end
+    if (int'(next_random() % 100) < wr_fail_decerr_percent) begin
+      wr_fail_code = RESP_DECERR;
+      write_fail_decerr++;
+    end else begin
+      wr_fail_code = RESP_SLVERR;
+      write_fail_slverr++;
+    end
+    if (stale_block(block)) begin
+      write_fail_stale++;
+      if (failed_blocks.exists(block - addr_t'(BURST_BYTES))) write_fail_stale_next++;
+    end
+    failed_blocks[block] = 1'b1;
+    write_errors++;
+    return 1'b1;
+  endfunction
+
+  // A response already offered stays until it is taken
+  function automatic bit b_stall();
+    if (b_bp_percent == 0 || (o_bvalid && !i_bready)) return 1'b0;
+    return (next_random() % 100) < b_bp_percent;
+  endfunction
+
+  logic rst_n_last = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && o_bvalid && i_bready && o_bresp[1]) error_responses++;
+    if (!i_rst_n && rst_n_last) resets_seen++;
+    rst_n_last <= i_rst_n;
+  end
+
   // HELPERS
   function automatic addr_t beat_addr(input addr_t addr);
     return addr & ~addr_t'(STRB_W - 1);
@@ -213,6 +291,7 @@ module gtm_hbm_slave #(
     wburst_t burst;
     bresp_t  resp;
     bit      fail;
+    bit      random_fail;
     int      bytes;
     aw = aw_q.pop_front();
     burst = w_q.pop_front();
@@ -221,6 +300,8 @@ module gtm_hbm_slave #(
       wr_err_used++;
       write_errors++;
     end
+    random_fail = !fail && random_write_fail(aw.addr);
+    fail = fail || random_fail;
     bytes = 0;
     for (int beat = 0; beat < BURST_BEATS; beat++) begin
       addr_t a;
@@ -243,7 +324,7 @@ module gtm_hbm_slave #(
       full_write_bursts++;
     end
     resp.id = aw.id;
-    resp.resp = fail ? RESP_SLVERR : RESP_OKAY;
+    resp.resp = !fail ? RESP_OKAY : (random_fail ? wr_fail_code : RESP_SLVERR);
     resp.due = cycle + latency();
     if (resp.due < last_b_due) begin
       resp.due = last_b_due;
@@ -359,7 +440,7 @@ module gtm_hbm_slave #(
       o_arready <= !stall();
 
       // WRITE RESPONSES
-      if (b_q.size() > 0 && b_q[0].due <= cycle) begin
+      if (b_q.size() > 0 && b_q[0].due <= cycle && !b_stall()) begin
         o_bvalid <= 1'b1;
         o_bid <= b_q[0].id;
         o_bresp <= b_q[0].resp;

@@ -62,6 +62,10 @@ class gtm_model;
   longint   hbm_err_seen = 0;        // flagged frames at local TX
   longint   hbm_err_undecoded = 0;   // flagged frames that name no testbench frame
   longint   hbm_gap_frames = 0;      // lossless frames skipped while loose
+  // Sequence numbers below this one were sent before the last reset. A bad
+  // block can hold a stale copy of that run's ring, so a flagged frame may
+  // carry its bytes and name one of those frames.
+  int unsigned stale_seq_limit = 0;
   longint   pause_violations = 0;
   longint   stalled_starts[2];       // late in cycles, within the bound at line rate
   real      stalled_worst[2];        // their largest line-rate count
@@ -310,6 +314,15 @@ class gtm_model;
       hbm_err_undecoded++;
       tx_data[port]++;
       tx_bytes[port] += f.len();
+      return;
+    end
+    if (decode_data_frame(f, fdir, seq) && fdir == dir && seq < stale_seq_limit) begin
+      if (f.err && hbm_err_loose) begin
+        hbm_err_undecoded++;
+        tx_data[port]++;
+        tx_bytes[port] += f.len();
+      end else
+        tb_error($sformatf("port %0d: frame seq %0d sent before the reset left the block", port, seq));
       return;
     end
     if (!decode_data_frame(f, fdir, seq)) begin

@@ -298,6 +298,7 @@ module tb_top;
   `include "tb_handover_cases.svh"
   `include "tb_counter_tests.svh"
   `include "tb_spec_tests.svh"
+  `include "tb_deep_stale_tests.svh"
 `endif
 
   // Cycle watchdog

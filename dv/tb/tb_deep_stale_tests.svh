@@ -1,0 +1,263 @@
+  // FAILED WRITES OVER A RING LEFT BY AN EARLIER RUN
+
+  localparam int STALE_CLASS = 2;
+  localparam int STALE_FIRST_FRAMES = 300;
+  localparam int STALE_GROUPS = 40;
+  localparam int STALE_ROUNDS = 2;
+  localparam int HBM_LATENCY_100NS = 40;
+  localparam int STALE_FLAGGED_BYTES = (MAX_FRAME_BYTES + 7) / 8 * 8;
+
+  initial begin
+    known_tests.push_back("deep_wr_err_stale");
+    known_tests.push_back("deep_wr_err_stale_seed2");
+  end
+
+  // Local TX frame shapes, sampled at the falling edge like the deep observer
+  bit           stale_watch = 1'b0;
+  int           stale_len[int unsigned];  // length of every frame sent, by sequence number
+  byte unsigned stale_head[$];
+  int           stale_beats = 0;
+  int           stale_bytes = 0;
+  longint       stale_flagged = 0;
+  longint       stale_flagged_named = 0;
+  longint       stale_flagged_rounded = 0;
+  longint       stale_clean = 0;
+  int           stale_longest = 0;
+  int           stale_most_beats = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stale_head.delete();
+      stale_beats = 0;
+      stale_bytes = 0;
+    end else if (stale_watch && ltx_tvalid && ltx_tready) begin
+      stale_beats++;
+      if (stale_beats == MAX_FRAME_CELLS + 1)
+        tb_error($sformatf("local TX frame longer than %0d beats at cycle %0d", MAX_FRAME_CELLS, now));
+      for (int b = 0; b < KEEP_W; b++) begin
+        if (!ltx_tkeep[b]) continue;
+        if (stale_beats == 1) stale_head.push_back(ltx_tdata[8*b+:8]);
+        stale_bytes++;
+      end
+      if (ltx_tlast) begin
+        stale_frame_end(ltx_tuser);
+        stale_head.delete();
+        stale_beats = 0;
+        stale_bytes = 0;
+      end
+    end
+  end
+
+  // A flagged frame whose header lay in a bad block ends at the next known
+  // record start, which is its own record's end. Its length is its own, that
+  // length rounded up to 8, or the length of a header that passed its check
+  // and ends there, so any other length of a frame that names one of ours is
+  // a merge or a cut.
+  function automatic void stale_frame_end(bit flagged);
+    gtm_frame    head = new();
+    int          dir;
+    int unsigned seq;
+    head.data = stale_head;
+    if (is_mac_control(head)) return;
+    if (stale_bytes > stale_longest) stale_longest = stale_bytes;
+    if (stale_beats > stale_most_beats) stale_most_beats = stale_beats;
+    if (!flagged) begin
+      stale_clean++;
+      if (stale_bytes > MAX_FRAME_BYTES)
+        tb_error($sformatf("local TX frame of %0d bytes without the error flag", stale_bytes));
+      return;
+    end
+    stale_flagged++;
+    if (stale_bytes > STALE_FLAGGED_BYTES)
+      tb_error($sformatf("flagged local TX frame of %0d bytes at cycle %0d", stale_bytes, now));
+    if (!decode_data_frame(head, dir, seq) || dir != DIR_S2L || seq < model.stale_seq_limit
+        || !stale_len.exists(seq))
+      return;
+    stale_flagged_named++;
+    if (stale_bytes != stale_len[seq]) stale_flagged_rounded++;
+    if (stale_bytes != stale_len[seq] && (stale_bytes + 7) / 8 != (stale_len[seq] + 7) / 8)
+      tb_error($sformatf("frame seq %0d of %0d bytes left flagged with %0d bytes", seq, stale_len[seq],
+                         stale_bytes));
+  endfunction
+
+  function automatic void stale_send(int count);
+    for (int i = 0; i < count; i++) begin
+      int       len = random_length(MIN_FRAME_BYTES, MAX_FRAME_BYTES);
+      gtm_frame f = new_frame(DIR_S2L, len, STALE_CLASS);
+      stale_len[f.seq] = len;
+      u_span.queue_frame(f);
+    end
+  endfunction
+
+  // Reset of the block, the partners and the HBM controller's queues. HBM
+  // keeps its contents.
+  task automatic stale_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles - 2) @(posedge clk);
+    u_local.flush();
+    u_span.flush();
+    u_local.rx_q.delete();
+    u_span.rx_q.delete();
+    u_local.u_src.sent_q.delete();
+    u_span.u_src.sent_q.delete();
+    model.clear();
+    cfg_defaults();
+    model.stale_seq_limit = seq_next[DIR_S2L];
+    stale_flagged = 0;
+    stale_flagged_named = 0;
+    stale_flagged_rounded = 0;
+    stale_clean = 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Waits for the class's frames to leave local TX, or for 10,000 cycles
+  // without one
+  task automatic stale_settle(longint max_cycles);
+    longint start = now;
+    longint last_progress = now;
+    longint last_count = model.tx_data[PORT_LOCAL];
+    while (model.pending(DIR_S2L) > 0 || u_span.pending() > 0) begin
+      wait_cycles(100);
+      if (model.tx_data[PORT_LOCAL] != last_count) begin
+        last_count = model.tx_data[PORT_LOCAL];
+        last_progress = now;
+      end
+      if (now - last_progress > 10_000 || now - start > max_cycles) break;
+    end
+  endtask
+
+  task automatic test_deep_wr_err_stale();
+    int          fail_percent = 15;
+    int          decerr_percent = 50;
+    int          flush_cycles;
+    int          reset_cycles;
+    int          reset_delay;
+    int          reads_at_reset;
+    logic [7:0]  mode;
+    logic [31:0] value;
+    longint      err_frames;
+    longint      lost_runs;
+    longint      wr_count;
+    longint      rd_count;
+    longint      spilled;
+    longint      refilled;
+    longint      dropped;
+    longint      settle_start;
+    void'($value$plusargs("FAIL_PERCENT=%d", fail_percent));
+    void'($value$plusargs("DECERR_PERCENT=%d", decerr_percent));
+    deep_setup();
+    u_hbm.set_latency(HBM_LATENCY_100NS, HBM_LATENCY_500NS);
+    u_hbm.set_bresp_backpressure(20);
+    stale_watch = 1'b1;
+
+    // First run: the class fills its ring from segment 0 under a local pause
+    u_local.send_pfc(8'(1 << STALE_CLASS), one_time(STALE_CLASS, 65535));
+    wait_cycles(300);
+    stale_send(STALE_FIRST_FRAMES);
+    while (u_span.pending() > 0) wait_cycles(100);
+    wait_cycles(3000);
+    read_spill_mode(mode);
+    if (!mode[STALE_CLASS]) tb_error("class 2 is not in spill mode under the local pause");
+    print_hbm("deep wr err stale, first run");
+
+    // Reset while the ring is read back
+    reset_delay = $urandom_range(100, 2000);
+    reset_cycles = $urandom_range(16, 25);
+    send_pfc_wait(PORT_LOCAL, 8'(1 << STALE_CLASS), one_time(STALE_CLASS, 0));
+    wait_cycles(reset_delay);
+    reads_at_reset = u_hbm.outstanding_reads;
+    $display("deep wr err stale: reset of %0d cycles %0d cycles after the release, %0d reads outstanding, %0d frames delivered",
+             reset_cycles, reset_delay, reads_at_reset, model.tx_data[PORT_LOCAL]);
+    if (reads_at_reset == 0 && model.pending(DIR_S2L) == 0) tb_error("the ring was not being read back at the reset");
+    stale_reset(reset_cycles);
+
+    // Second run over the old ring, with failed writes that keep old blocks
+    set_span_km(0);
+    flush_cycles = $urandom_range(1, 64);
+    reg_write(REG_IRQ_ENABLE, 32'h3F);
+    reg_write(REG_FLUSH_CYCLES, 32'(flush_cycles));
+    apb_sync();
+    model.expect_hbm_err = 1'b1;
+    model.hbm_err_loose = 1'b1;
+    model.tail_loss_ok = 1'b1;
+    u_hbm.clear_write_failures();
+    u_hbm.set_write_failures(fail_percent, decerr_percent);
+    for (int round = 0; round < STALE_ROUNDS; round++) begin
+      u_local.send_pfc(8'(1 << STALE_CLASS), one_time(STALE_CLASS, 65535));
+      wait_cycles(300);
+      for (int group = 0; group < STALE_GROUPS; group++) begin
+        stale_send($urandom_range(1, 8));
+        while (u_span.pending() > 0) wait_cycles(10);
+        wait_cycles($urandom_range(50, 400));
+      end
+      read_spill_mode(mode);
+      if (!mode[STALE_CLASS]) tb_error($sformatf("class 2 is not in spill mode in round %0d", round));
+      u_local.send_pfc(8'(1 << STALE_CLASS), one_time(STALE_CLASS, 0));
+      settle_start = now;
+      stale_settle(150_000);
+      $display("deep wr err stale: round %0d settled in %0d cycles, %0d write failures so far",
+               round, now - settle_start, u_hbm.write_fail_slverr + u_hbm.write_fail_decerr);
+    end
+    u_hbm.set_write_failures(0, 0);
+    drain(300_000);
+
+    // Counts of the errors table
+    counter_total(CNT_HBM_ERR_FRAMES, err_frames);
+    counter_total(CNT_HBM_LOST_FRAMES, lost_runs);
+    read_counter(CNT_HBM_WR_RESP_ERR, wr_count);
+    read_counter(CNT_HBM_RD_RESP_ERR, rd_count);
+    read_class_counter(CNT_SPILL_FRAMES, STALE_CLASS, spilled);
+    read_class_counter(CNT_REFILL_FRAMES, STALE_CLASS, refilled);
+    dropped = model.hbm_gap_frames - model.hbm_err_undecoded;
+    $display("deep wr err stale: FLUSH_CYCLES %0d, %0d write failures (%0d SLVERR, %0d DECERR) in %0d bursts, %0d over blocks of the first run, %0d of those above a failed block",
+             flush_cycles, u_hbm.error_responses, u_hbm.write_fail_slverr, u_hbm.write_fail_decerr,
+             u_hbm.write_bursts, u_hbm.write_fail_stale, u_hbm.write_fail_stale_next);
+    $display("deep wr err stale: %0d frames clean and %0d flagged at local TX since the reset, %0d flagged naming a frame (%0d not at its own length), %0d naming none of this run, %0d missing",
+             stale_clean, stale_flagged, stale_flagged_named, stale_flagged_rounded, model.hbm_err_undecoded,
+             model.hbm_gap_frames);
+    $display("deep wr err stale: longest local TX frame %0d bytes, %0d beats; HBM_ERR_FRAMES %0d, HBM_LOST_FRAMES %0d, spilled %0d, refilled %0d",
+             stale_longest, stale_most_beats, err_frames, lost_runs, spilled, refilled);
+    if (u_hbm.write_fail_stale_next == 0)
+      tb_error("no failed write left a block of the first run above another failed block");
+    if (wr_count != longint'(u_hbm.error_responses))
+      tb_error($sformatf("HBM_WR_RESP_ERR is %0d, %0d error responses were given", wr_count, u_hbm.error_responses));
+    if (rd_count != 0) tb_error($sformatf("HBM_RD_RESP_ERR is %0d with every read OKAY", rd_count));
+    if (err_frames != stale_flagged)
+      tb_error($sformatf("HBM_ERR_FRAMES is %0d, %0d flagged frames left local TX", err_frames, stale_flagged));
+    if (dropped < 0)
+      tb_error($sformatf("%0d flagged frames name no frame of this run but only %0d frames are missing",
+                         model.hbm_err_undecoded, model.hbm_gap_frames));
+    if (spilled - refilled != dropped)
+      tb_error($sformatf("%0d frames spilled and %0d refilled, but %0d frames never left local TX", spilled, refilled,
+                         dropped));
+    if (dropped > 0 && lost_runs == 0) tb_error($sformatf("%0d frames dropped and HBM_LOST_FRAMES is zero", dropped));
+    if (lost_runs > dropped)
+      tb_error($sformatf("HBM_LOST_FRAMES is %0d, only %0d frames are missing", lost_runs, dropped));
+    expect_irq(IRQ_HBM_WR_ERR, 1'b1);
+    expect_irq(IRQ_HBM_RD_ERR, stale_flagged > 0);
+    expect_irq(IRQ_FRAMES_LOST, lost_runs > 0);
+    expect_irq(IRQ_SEG_DROP, 1'b0);
+    if (irq !== 1'b1) tb_error("o_irq low with every cause enabled and hbm_wr_err set");
+    expect_no_seg_drop();
+
+    // The unit stops its clock once the ring has drained
+    for (int i = 0; i < 20; i++) begin
+      reg_read(REG_SPILL_MODE, value);
+      if (value[8:0] == 0) break;
+      wait_cycles(100);
+    end
+    if (value[8:0] != 0) tb_error($sformatf("SPILL_MODE reads %03h after the drain", value[8:0]));
+    print_hbm("deep wr err stale");
+    check_counters();
+    check_idle();
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name inside {"deep_wr_err_stale", "deep_wr_err_stale_seed2"}) begin
+      test_deep_wr_err_stale();
+      report();
+    end
+  end
