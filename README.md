@@ -244,6 +244,15 @@ weakness found by probing or reasoning.
   refill reads outstanding) at least 5 times and reach it 2 and 1 times,
   because pool B seldom sits in the 322 to 331 cell band with reads
   outstanding. `o_avail_cells` never falls below zero in them.
+- `deep_wr_err_stale` and `deep_wr_err_stale_seed2` fail (known failures).
+  After a reset that leaves a class's ring in HBM, a write answered with an
+  error keeps the earlier run's well-formed block, and the unpacker still
+  takes the record starts of the block before it from that block's header.
+  Records are cut at the old ring's boundaries and merged, local TX sends
+  frames of up to 18,960 bytes (297 beats) and pool B's assertion
+  `a_wr1_frame_length` fires. Of 12 seeds of the same stimulus, 10 fail: 9
+  on the assertion and one on a flagged frame of 2,440 bytes that names a
+  frame of 844. The other two pass.
 - The 32-cycle pause reaction is counted at the port's line rate
   (`doc/interface.rst`), so cycles in which the MAC holds `tready` low are not
   the block's delay. By reasoning, with no test: while such a MAC keeps a
