@@ -300,6 +300,7 @@ module tb_top;
   `include "tb_spec_tests.svh"
   `include "tb_misc_fault_tests.svh"
   `include "tb_deep_fault_tests.svh"
+  `include "tb_deep_stale_tests.svh"
 `endif
 
   // Cycle watchdog
