@@ -588,18 +588,24 @@ Failed writes
   retired.
 
   - A failed write that finds a free entry in the list of four is kept exactly,
-    as its class, its block number and the lanes its write committed (its
-    commit lane when the commit lies in that block, all 32 otherwise).
+    as its class, its block number and the lanes its write filled. These are
+    all 32 for a full block and the lanes up to its commit lane for a flush.
   - A failed write that finds the list full widens its class's range instead.
     The first such failure sets both ends of the range to its block, a later one
-    moves the upper end to its block, and the range keeps the lanes committed by
+    moves the upper end to its block, and the range keeps the lanes filled by
     the write of its upper block. Every block from the lower to the upper end is
     bad, including blocks between them whose writes succeeded.
   - A list entry is retired when a burst of its block has been unpacked that
-    reads up to at least the lanes its write committed.
+    reads up to at least the lanes its write filled.
   - The range is retired when a burst of the class has been unpacked for a
     block past its upper end, or for its upper block reading up to at least the
-    lanes that block's write committed.
+    lanes that block's write filled. A failure of the class in the cycle that
+    its range is retired starts a new range at its own block.
+
+  A full block whose last record runs into the next block commits only up to
+  that record's start, and refill chasing the commit pointer can read it in two
+  bursts. The failure must stay recorded past the first burst, because the
+  second reads lanes that the failed write filled and HBM did not take.
 
   A block in the list or the range is bad even when its header passes, because
   the memory may hold stale but well-formed data (from before a reset, or an

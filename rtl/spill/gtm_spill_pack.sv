@@ -378,6 +378,7 @@ module gtm_spill_pack
       o_emit.first    = first_incl;
       o_emit.prev_map = prev_map_r[cls];
       o_emit.commit   = (last_group && !crosses) ? pos_next : end_r[cls];
+      o_emit.full     = 1'b1;
     end
   end
 

@@ -37,6 +37,7 @@ package gtm_spill_pkg;
     logic [LANE_W-1:0]    first;
     logic [MAP_W-1:0]     prev_map;
     gtm_spill_pos_t       commit;    // end of the last record ending in this block or before
+    logic                 full;      // every lane written, not a flush
   } gtm_spill_emit_t;
 
   // Outstanding refill read

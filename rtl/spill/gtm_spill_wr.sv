@@ -36,7 +36,7 @@ module gtm_spill_wr
     output logic [FAIL_ENTRIES-1:0] o_fail_valid,
     output logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] o_fail_cls,
     output logic [FAIL_ENTRIES-1:0][BLK_W-1:0] o_fail_blk,
-    output logic [FAIL_ENTRIES-1:0][LANE_W:0] o_fail_end,  // committed lanes of the failed write
+    output logic [FAIL_ENTRIES-1:0][LANE_W:0] o_fail_end,  // lanes filled by the failed write
     input logic [FAIL_ENTRIES-1:0] i_fail_clear,
     output logic [NUM_CLASSES-1:0] o_range_valid,  // failures past the list
     output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_range_lo,
@@ -200,13 +200,15 @@ module gtm_spill_wr
   assign aw_pop = o_awvalid && i_awready;
 
   // RESPONSES IN ORDER
-  localparam int B_W = CLASS_W + BLK_W + $bits(gtm_spill_pos_t);
+  localparam int B_W = CLASS_W + BLK_W + $bits(gtm_spill_pos_t) + 1;
 
   logic                         b_valid;
   logic           [    B_W-1:0] b_data;
   logic           [CLASS_W-1:0] b_cls;
   logic           [  BLK_W-1:0] b_blk;
   gtm_spill_pos_t               b_commit;
+  logic                         b_full;
+  logic           [   LANE_W:0] b_fill;
   logic                         b_done;
   logic                         b_err;
   logic                         fail_full;
@@ -219,17 +221,23 @@ module gtm_spill_wr
       .i_rst_n     (i_rst_n),
       .i_push_valid(start),
       .o_push_ready(b_push_ready),
-      .i_push_data ({req.cls, req.blk, req.commit}),
+      .i_push_data ({req.cls, req.blk, req.commit, req.full}),
       .o_pop_valid (b_valid),
       .i_pop_ready (b_done),
       .o_pop_data  (b_data),
       .o_count     (b_count)
   );
 
-  assign {b_cls, b_blk, b_commit} = b_data;
+  assign {b_cls, b_blk, b_commit, b_full} = b_data;
   assign o_bready = 1'b1;
   assign b_done = i_bvalid && o_bready;
   assign b_err = b_done && (i_bresp == 2'b10 || i_bresp == 2'b11);  // SLVERR, DECERR
+
+  // A failed write is bad up to the lanes it filled, not the lanes it
+  // committed. A full block's commit can stop at a record that runs on into
+  // the next block, and its lanes past the commit are read by a later burst.
+  // A flush fills its block up to its commit.
+  assign b_fill = b_full ? (LANE_W + 1)'(LANES) : {1'b0, b_commit.lane};
 
   // COMMIT
   gtm_spill_pos_t [NUM_CLASSES-1:0]    commit_r;
@@ -308,7 +316,7 @@ module gtm_spill_wr
         range_lo_r[b_cls] <= b_blk;
       end
       range_hi_r[b_cls]  <= b_blk;
-      range_end_r[b_cls] <= (b_commit.blk == b_blk) ? {1'b0, b_commit.lane} : (LANE_W + 1)'(LANES);
+      range_end_r[b_cls] <= b_fill;
     end
   end
 
@@ -322,7 +330,7 @@ module gtm_spill_wr
       if (b_err && fail_pick[e]) begin
         fail_cls_r[e] <= b_cls;
         fail_blk_r[e] <= b_blk;
-        fail_end_r[e] <= (b_commit.blk == b_blk) ? {1'b0, b_commit.lane} : (LANE_W + 1)'(LANES);
+        fail_end_r[e] <= b_fill;
       end
     end
   end
@@ -356,6 +364,76 @@ module gtm_spill_wr
   ) && $stable(
       o_wlast
   ));
+
+  a_flush_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && !req.full |-> req.commit.blk == req.blk)
+  else $error("gtm_spill_wr: flush of block %0d commits outside it", req.blk);
+
+  // Failed write held
+  // A failure is kept exactly, in the list or as the top of its class's
+  // range, from the cycle after its response until a burst retires it. A
+  // range retired in the cycle of a new failure restarts at that failure.
+  logic               err_r;
+  logic [CLASS_W-1:0] err_cls_r;
+  logic [  BLK_W-1:0] err_blk_r;
+  logic [   LANE_W:0] err_fill_r;
+  logic               err_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= 1'b0;
+    end else begin
+      err_r <= b_err;
+    end
+    err_cls_r  <= b_cls;
+    err_blk_r  <= b_blk;
+    err_fill_r <= b_fill;
+  end
+
+  always_comb begin
+    err_held = range_valid_r[err_cls_r] && (range_hi_r[err_cls_r] == err_blk_r)
+               && (range_end_r[err_cls_r] == err_fill_r);
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      err_held |= fail_valid_r[e] && (fail_cls_r[e] == err_cls_r) && (fail_blk_r[e] == err_blk_r)
+                  && (fail_end_r[e] == err_fill_r);
+    end
+  end
+
+  a_fail_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_r |-> err_held)
+  else
+    $error("gtm_spill_wr: failed write of class %0d block %0d not recorded", err_cls_r, err_blk_r);
+
+  for (genvar e = 0; e < FAIL_ENTRIES; e++) begin : g_fail_kept
+    a_fail_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_valid_r[e] && !i_fail_clear[e]
+      |=> fail_valid_r[e] && $stable(
+        fail_cls_r[e]
+    ) && $stable(
+        fail_blk_r[e]
+    ) && $stable(
+        fail_end_r[e]
+    ))
+    else $error("gtm_spill_wr: failed-write entry %0d changed without a retiring burst", e);
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_range_kept
+    a_range_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      range_valid_r[c] && !i_range_clear[c]
+      |=> range_valid_r[c] && $stable(
+        range_lo_r[c]
+    ) && (BLK_W'(range_hi_r[c] - range_lo_r[c]) >= $past(
+        BLK_W'(range_hi_r[c] - range_lo_r[c])
+    )) && (!$stable(
+        range_hi_r[c]
+    ) || (range_end_r[c] >= $past(
+        range_end_r[c]
+    ))))
+    else $error("gtm_spill_wr: range of class %0d shrank without a retiring burst", c);
+  end
 `endif
 
 endmodule

@@ -1462,6 +1462,7 @@ module tb_spill;
   `include "tb_spill_tests.svh"
   `include "tb_spill_tests_faults.svh"
   `include "tb_spill_limit_tests.svh"
+  `include "tb_spill_tests_wr.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1518,6 +1519,8 @@ module tb_spill;
   `SPILL_TEST({"guarantee_reserve_full"},           test_guarantee_reserve(400))
   `SPILL_TEST({"seg_min_eight"},                    test_seg_min_eight())
   `SPILL_TEST({"drain_resv"},                       test_drain_resv())
+  `SPILL_TEST({"wr_err_split_read"},                test_wr_err_split_read(1'b0))
+  `SPILL_TEST({"wr_err_split_read_range"},          test_wr_err_split_read(1'b1))
 
 `undef SPILL_TEST
 
