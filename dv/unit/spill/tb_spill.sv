@@ -1469,6 +1469,7 @@ module tb_spill;
   `include "tb_spill_tests_faults.svh"
   `include "tb_spill_limit_tests.svh"
   `include "tb_spill_tests_stage.svh"
+  `include "tb_spill_tests_wr.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1527,6 +1528,8 @@ module tb_spill;
   `SPILL_TEST({"drain_resv"},                       test_drain_resv())
   `SPILL_TEST({"null_padding"},                     test_null_padding())
   `SPILL_TEST({"seg_release_idle"},                 test_seg_release_idle())
+  `SPILL_TEST({"wr_err_split_read"},                test_wr_err_split_read(1'b0))
+  `SPILL_TEST({"wr_err_split_read_range"},          test_wr_err_split_read(1'b1))
 
 `undef SPILL_TEST
 
