@@ -558,14 +558,18 @@ Errors
 
 Record starts of a bad block
   The record starts of block ``n`` are taken from the previous map in the
-  header of block ``n + 1`` when that burst has landed with a good header, or
-  from the packer while it is still filling block ``n`` or ``n + 1`` or while
-  block ``n`` is the last block read before the class's epoch boundary. A bad
-  block whose starts are not yet known waits, and the unpacker serves other
-  classes, while the class's next burst is still landing or block ``n + 1`` has
-  been filled. Such a block ``n + 1`` is always read before the join, because
-  the only block whose successor is not is the last block before the boundary,
-  and its starts are known. With the starts known, a header in the bad block
+  header of block ``n + 1`` when that burst has landed with a good header and
+  block ``n + 1`` is not recorded as a failed write, or from the packer while
+  it is still filling block ``n`` or ``n + 1`` or while block ``n`` is the last
+  block read before the class's epoch boundary. A block in the failed-write
+  list or the class's range gives no record starts, neither its first field
+  nor its previous map, because its header may be a stale copy that passes its
+  check. A bad block whose starts are not yet known waits, and the unpacker
+  serves other classes, while the class's next burst is still landing or block
+  ``n + 1`` has been filled. Such a block ``n + 1`` is always read before the
+  join, because the only block whose successor is not is the last block before
+  the boundary, and its starts are known. When block ``n + 1`` has landed and
+  gives no starts, the records whose headers lie in block ``n`` are skipped. With the starts known, a header in the bad block
   whose check passes and whose length ends exactly at the next known start is
   used, so the frame keeps its length. Any other record starting in the bad
   block is delimited by the starts alone. It runs to the next known start (the
