@@ -216,7 +216,8 @@ Transmit ports
 - ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` are zero while ``tvalid`` is
   low, except in the first cycle of a reset, where they carry no meaning.
 - ``tuser`` on the ``tlast`` beat is set only for a frame delivered with the
-  HBM error flag (a frame with bytes in a bad HBM block).
+  HBM error flag (a frame whose record in the HBM ring, header included, has
+  any byte in a bad block).
 - Within one class of one direction, frames leave in the order they arrived.
   Between classes the order is set by the scheduler and is otherwise free.
 - A frame of a lossless class is never dropped after admission, so each is

@@ -556,6 +556,9 @@ Errors
      - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8
        (at most 16,383)
 
+A record whose header lies in a bad block is delivered with ``err`` set even
+when all of its bytes lie in the next block, as with a header in lane 31.
+
 Record starts of a bad block
   The record starts of block ``n`` are taken from the previous map in the
   header of block ``n + 1`` when that burst has landed with a good header and
@@ -582,8 +585,12 @@ Record starts of a bad block
 Skipping
   A skip ends at the next known record start, which includes the epoch
   boundary, or at the end of a read that stopped at the committed pointer,
-  which is always a record boundary. No error
-  stops the ring.
+  which is always a record boundary. A skip that follows a failed record
+  header never ends on that header's lane, even when the lane is a known
+  start (the first field of a good block). It then ends at the next known
+  start after it, in a later burst of the class if the lane is the last of
+  its burst. The skipped lanes and the ``lost`` bytes include that lane. No
+  error stops the ring.
 
 Failed writes
   ``o_hbm_bready`` is never held low, whatever the state of the failed-write

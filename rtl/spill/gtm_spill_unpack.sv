@@ -461,6 +461,11 @@ module gtm_spill_unpack
         cells_r     <= '0;
         skip_r      <= '0;
       end
+      // A header that fails at the first field's lane takes that lane out of
+      // the known starts, so the skip that follows moves past it.
+      if (step && lose && at_start) begin
+        first_r <= '0;
+      end
       if (step) begin
         lane_r  <= lane_nxt;
         skip_r  <= skip_r + skip_now;
@@ -490,7 +495,7 @@ module gtm_spill_unpack
           if (blind_eff) begin
             len_r[cls] <= (take_blind ? '0 : len_r[cls]) + LEN_W'({take_lanes, 3'b000});
           end
-          err_r[cls]  <= err_eff || (bad_r && take_lanes != '0);
+          err_r[cls]  <= err_eff || (bad_r && (take_hdr || take_lanes != '0));
           left_r[cls] <= left_eff;
           fill_r[cls] <= fill_r[cls] + 3'(take_lanes);
           if (emit) begin
@@ -641,6 +646,18 @@ module gtm_spill_unpack
       |-> (to_bnd != '0) && !to_bnd[BLK_W-1])
     else $error("gtm_spill_unpack: class %0d bad block waits for a read after the join", c);
   end
+
+  a_skip_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step && lose |=> active_r && lost_r[cls] && (lane_start != lane_r))
+  else $error("gtm_spill_unpack: skip ends on the lane whose record header failed");
+
+  a_header_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step && take_hdr && bad_r |=> err_r[$past(
+      cls
+  )])
+  else $error("gtm_spill_unpack: record header taken in a bad block without the error flag");
 
   a_cell_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

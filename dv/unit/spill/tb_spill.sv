@@ -1462,6 +1462,7 @@ module tb_spill;
   `include "tb_spill_tests.svh"
   `include "tb_spill_tests_faults.svh"
   `include "tb_spill_limit_tests.svh"
+  `include "tb_spill_tests_unpack.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1518,6 +1519,11 @@ module tb_spill;
   `SPILL_TEST({"guarantee_reserve_full"},           test_guarantee_reserve(400))
   `SPILL_TEST({"seg_min_eight"},                    test_seg_min_eight())
   `SPILL_TEST({"drain_resv"},                       test_drain_resv())
+  `SPILL_TEST({"first_hdr_check"},                  test_first_hdr_fail(1'b0, 1'b0))
+  `SPILL_TEST({"first_hdr_class"},                  test_first_hdr_fail(1'b0, 1'b1))
+  `SPILL_TEST({"first_hdr_lane31_check"},           test_first_hdr_fail(1'b1, 1'b0))
+  `SPILL_TEST({"first_hdr_lane31_class"},           test_first_hdr_fail(1'b1, 1'b1))
+  `SPILL_TEST({"hdr_lane31_slverr"},                test_hdr_lane31_slverr())
 
 `undef SPILL_TEST
 
