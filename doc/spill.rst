@@ -560,27 +560,36 @@ A record whose header lies in a bad block is delivered with ``err`` set even
 when all of its bytes lie in the next block, as with a header in lane 31.
 
 Record starts of a bad block
-  The record starts of block ``n`` are taken from the previous map in the
-  header of block ``n + 1`` when that burst has landed with a good header and
-  block ``n + 1`` is not recorded as a failed write, or from the packer while
-  it is still filling block ``n`` or ``n + 1`` or while block ``n`` is the last
-  block read before the class's epoch boundary. A block in the failed-write
-  list or the class's range gives no record starts, neither its first field
-  nor its previous map, because its header may be a stale copy that passes its
-  check. A bad block whose starts are not yet known waits, and the unpacker
-  serves other classes, while the class's next burst is still landing or block
+  The record starts of block ``n`` come from the packer while it is still
+  filling block ``n`` or ``n + 1``, including an empty block ``n + 1``, or
+  while block ``n`` is the last block read before the class's epoch boundary.
+  Otherwise they come from the previous map in the header of block ``n + 1``,
+  once that burst has landed with no error response and a good header, and
+  only if block ``n + 1`` is neither in the failed-write list nor in the
+  class's range. The header of a block in the list or the range may be a
+  stale copy that passes its check, so no field of it is used, neither its
+  first field nor its previous map. This applies only to headers read from
+  HBM. The packer's starts are always used.
+
+  A bad block whose starts are not yet known waits, and the unpacker serves
+  other classes, while the class's next burst is still landing or block
   ``n + 1`` has been filled. Such a block ``n + 1`` is always read before the
-  join, because the only block whose successor is not is the last block before
-  the boundary, and its starts are known. When block ``n + 1`` has landed and
-  gives no starts, the records whose headers lie in block ``n`` are skipped. With the starts known, a header in the bad block
-  whose check passes and whose length ends exactly at the next known start is
-  used, so the frame keeps its length. Any other record starting in the bad
-  block is delimited by the starts alone. It runs to the next known start (the
-  first field of a later good block, or the map of a later bad block) and is
-  delivered with ``err`` set and a length of 8 × (its lanes − 1), which is the
-  frame's length rounded up to a multiple of 8. Its charge at append is
-  therefore still the record's charge. Two bad blocks in a row of one class
-  lose the records whose headers lie in the first of them.
+  join, because the only block whose successor is not is the last block
+  before the boundary, and its starts are known. When block ``n + 1`` has
+  landed and gives no starts, the starts of block ``n`` stay unknown and the
+  records whose headers lie in it are skipped. Two bad blocks in a row
+  therefore lose the records whose headers lie in the first, unless the
+  packer holds its starts. Here the second block is one read with an error
+  response, with a failed header, or recorded as a failed write.
+
+  With the starts known, a header in the bad block whose check passes and
+  whose length ends exactly at the next known start is used, so the frame
+  keeps its length. Any other record starting in the bad block is delimited
+  by the starts alone. It runs to the next known start (the first field of a
+  later good block, or the map of a later bad block) and is delivered with
+  ``err`` set and a length of 8 × (its lanes − 1), which is the frame's
+  length rounded up to a multiple of 8. Its charge at append is therefore
+  still the record's charge.
 
 Skipping
   A skip ends at the next known record start, which includes the epoch

@@ -502,6 +502,12 @@ module gtm_spill
       .o_burst_rerr    (burst_rerr),
       .i_done          (tag_done),
       .i_done_cls      (tag_done_cls),
+      .i_fail_valid    (fail_valid),
+      .i_fail_cls      (fail_cls),
+      .i_fail_blk      (fail_blk),
+      .i_range_valid   (range_valid),
+      .i_range_lo      (range_lo),
+      .i_range_hi      (range_hi),
       .o_rd_err        (rd_err),
       .o_busy          (trk_busy)
   );

@@ -22,11 +22,11 @@ module gtm_spill_trk
 
     // RELEASE TO THE UNPACKER
     output logic [NUM_CLASSES-1:0] o_head_ready,
-    output logic [NUM_CLASSES-1:0] o_head_bad,  // response error or bad header
+    output logic [NUM_CLASSES-1:0] o_head_bad,  // response error, bad header or failed write
     output logic [NUM_CLASSES-1:0][BLK_W-1:0] o_head_blk,
     output logic [NUM_CLASSES-1:0] o_has_next,
     output logic [NUM_CLASSES-1:0] o_next_wait,  // next burst still landing
-    output logic [NUM_CLASSES-1:0] o_next_map_valid,  // next block's header is good
+    output logic [NUM_CLASSES-1:0] o_next_map_valid,  // next block's header is good and trusted
     output logic [NUM_CLASSES-1:0][MAP_W-1:0] o_next_map,
     output logic [NUM_CLASSES-1:0] o_second_ok,  // next burst landed and good
     input logic i_load,
@@ -38,6 +38,14 @@ module gtm_spill_trk
     output logic o_burst_rerr,
     input logic i_done,
     input logic [CLASS_W-1:0] i_done_cls,
+
+    // FAILED WRITES
+    input logic [FAIL_ENTRIES-1:0] i_fail_valid,
+    input logic [FAIL_ENTRIES-1:0][CLASS_W-1:0] i_fail_cls,
+    input logic [FAIL_ENTRIES-1:0][BLK_W-1:0] i_fail_blk,
+    input logic [NUM_CLASSES-1:0] i_range_valid,
+    input logic [NUM_CLASSES-1:0][BLK_W-1:0] i_range_lo,
+    input logic [NUM_CLASSES-1:0][BLK_W-1:0] i_range_hi,
 
     output logic o_rd_err,
     output logic o_busy
@@ -224,6 +232,65 @@ module gtm_spill_trk
   assign done_third  = third_r[i_done_cls];
   assign done_fourth = next_r[done_third];
 
+  // FAILED WRITES OF THE HEAD AND SECOND
+  // A block in the failed-write list or its class's range may hold a stale
+  // copy whose header passes, so its header is not trusted. The flags follow
+  // the list one cycle late. That is safe because a block recorded after its
+  // read was issued had a good write before that read, and every write of a
+  // block carries the same previous map.
+  function automatic logic failed_write(input logic [CLASS_W-1:0] cls, input logic [BLK_W-1:0] blk);
+    logic [BLK_W-1:0] from_lo;
+    logic [BLK_W-1:0] to_hi;
+    logic             hit;
+    from_lo = blk - i_range_lo[cls];
+    to_hi   = i_range_hi[cls] - blk;
+    hit     = i_range_valid[cls] && !from_lo[BLK_W-1] && !to_hi[BLK_W-1];
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      hit = hit || (i_fail_valid[e] && (i_fail_cls[e] == cls) && (i_fail_blk[e] == blk));
+    end
+    return hit;
+  endfunction
+
+  logic [NUM_CLASSES-1:0] head_failed_r;
+  logic [NUM_CLASSES-1:0] second_failed_r;
+  logic [NUM_CLASSES-1:0] head_failed;
+  logic [NUM_CLASSES-1:0] second_failed;
+  logic                   third_failed;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_failed[c]   = failed_write(CLASS_W'(c), head_slot_r[c].info.blk);
+      second_failed[c] = failed_write(CLASS_W'(c), second_slot_r[c].info.blk);
+    end
+    third_failed = failed_write(i_done_cls, info_r[done_third].blk);
+  end
+
+  // A burst just issued has not landed, so its flag is set until the lookup
+  // of the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_failed_r   <= '0;
+      second_failed_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (done_c[c]) begin
+          head_failed_r[c]   <= second_failed[c];
+          second_failed_r[c] <= third_failed;
+        end else begin
+          head_failed_r[c]   <= head_failed[c];
+          second_failed_r[c] <= second_failed[c];
+        end
+        if (issue_c[c]) begin
+          if (kept[c] == TAG_CNT_W'(0)) begin
+            head_failed_r[c] <= 1'b1;
+          end else if (kept[c] == TAG_CNT_W'(1)) begin
+            second_failed_r[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       issue_c[c]     = i_issue && (i_issue_info.cls == CLASS_W'(c));
@@ -291,12 +358,13 @@ module gtm_spill_trk
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_head_ready[c] = (count_r[c] != '0) && head_slot_r[c].complete;
-      o_head_bad[c] = !head_slot_r[c].hdr_ok || head_slot_r[c].rerr;
+      o_head_bad[c] = !head_slot_r[c].hdr_ok || head_slot_r[c].rerr || head_failed_r[c];
       o_head_blk[c] = head_slot_r[c].info.blk;
       o_has_next[c] = (count_r[c] > TAG_CNT_W'(1));
       o_next_wait[c] = o_has_next[c] && !second_slot_r[c].complete;
       o_second_ok[c]      = o_has_next[c] && second_slot_r[c].complete
-                            && second_slot_r[c].hdr_ok && !second_slot_r[c].rerr;
+                            && second_slot_r[c].hdr_ok && !second_slot_r[c].rerr
+                            && !second_failed_r[c];
       o_next_map_valid[c] = o_second_ok[c]
                             && (second_slot_r[c].info.blk == head_slot_r[c].info.blk + 1'b1);
       o_next_map[c] = second_slot_r[c].map;

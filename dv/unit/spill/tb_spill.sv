@@ -1524,6 +1524,7 @@ module tb_spill;
   `SPILL_TEST({"first_hdr_lane31_check"},           test_first_hdr_fail(1'b1, 1'b0))
   `SPILL_TEST({"first_hdr_lane31_class"},           test_first_hdr_fail(1'b1, 1'b1))
   `SPILL_TEST({"hdr_lane31_slverr"},                test_hdr_lane31_slverr())
+  `SPILL_TEST({"stale_successor"},                  test_stale_successor())
 
 `undef SPILL_TEST
 

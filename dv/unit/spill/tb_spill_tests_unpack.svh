@@ -149,3 +149,87 @@
     expect_delivered_clean(5);
     finish_test(100_000);
   endtask
+
+  // STALE SUCCESSOR OF A BAD BLOCK
+  // An earlier ring of 200-byte records is drained and the unit reset, so HBM
+  // keeps its blocks. Their headers are good, and block 3's previous map names
+  // lane 17 of block 2. The new ring holds 240-byte records in blocks 0 and 1,
+  // a 104-byte record at lane 1 of block 2, and a 376-byte record from lane
+  // 15 of block 2 to the end of block 3. The writes of blocks 2 and 3 fail and
+  // leave the earlier copies, and the read of block 2 returns SLVERR, so that
+  // block 2 waits for block 3. Block 2's starts must not come from block 3's
+  // stale header, so both records are lost in one run that ends at the first
+  // field of block 4, and the 240-byte record there leaves clean.
+  task automatic test_stale_successor();
+    logic [63:0] stale[2];
+    int          writes_before;
+    int          ar_before;
+    hold_tracked_ring();
+
+    // earlier ring, drained
+    repeat (12) push_frame(0, 200);
+    wait_sent();
+    wait_for_flush();
+    release_ring(0);
+    wait_quiet(100_000);
+    for (int b = 0; b < 2; b++) begin
+      stale[b] = u_hbm.peek(block_addr(2 + b))[63:0];
+    end
+    if (stale[1] != block_header(0, 3, 12, 31'(1) << 16)) begin
+      fail($sformatf("earlier ring's block 3 header %h, %h expected", stale[1],
+                     block_header(0, 3, 12, 31'(1) << 16)));
+    end
+
+    rst_n <= 1'b0;
+    wait_cycles(RESET_CYCLES);
+    app_seen = u_pool.appended.size();
+    pack_lanes[0] = 0;
+    pack_ids[0].delete();
+    bad_block.delete();
+    bad_lane.delete();
+    rst_n <= 1'b1;
+    wait_cycles(4);
+
+    // blocks 0 and 1 are written before the failing writes
+    writes_before = write_bursts;
+    hold_ring(0);
+    repeat (2) push_frame(0, 240);
+    wait_sent();
+    while (write_bursts < writes_before + 2 || u_hbm.b_q.size() != 0 || awvalid || wvalid) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_write_error(2);
+    push_frame(0, 104);
+    push_frame(0, 376);
+    repeat (2) push_frame(0, 240);
+    repeat (8) push_frame(0, random_len(60, 600));
+    wait_sent();
+    wait_for_flush();
+    if (start_map(0, 2) != ((31'(1) << 14) | 31'(1)) || start_map(0, 3) != '0
+        || frames[pack_ids[0][4]].rec_start != 4 * RECORD_LANES || ev_wr_err != 2) begin
+      fail($sformatf("block 2 starts %h, block 3 starts %h, %0d wr_err events, not the layout of this case",
+                     start_map(0, 2), start_map(0, 3), ev_wr_err));
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (u_hbm.peek(block_addr(2 + b))[63:0] != stale[b]) begin
+        fail($sformatf("block %0d does not hold the earlier copy after its failed write", 2 + b));
+      end
+      bad_block[2+b] = 1'b1;
+    end
+
+    ar_before = ar_count;
+    release_ring(0);
+    while (ar_count < ar_before + 2) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_read_error(1, 2'b10, 1'b0);
+    wait_quiet(100_000);
+    settle_losses();
+    expect_error_outcome(0, 2, longint'(charge_of(104) + charge_of(376)), 1);
+    if (frames[pack_ids[0][2]].state != F_LOST || frames[pack_ids[0][3]].state != F_LOST) begin
+      fail("the records of block 2 were not the ones lost");
+    end
+    expect_delivered_clean(1);
+    expect_delivered_clean(4);
+    finish_test(100_000);
+  endtask
