@@ -549,12 +549,13 @@ Errors
    * - Record whose header lies in a bad block, record starts known
      - Delivered with ``err`` set (see below)
      - ``hbm_err``
-   * - Record header in a bad block with no known record starts, or a record
-       header that fails in a good block
+   * - Record header in a bad block with no known record starts, a record
+       header that fails in a good block, or the lanes after a record cut
+       short (see below)
      - Lanes skipped to the next known record start, ``o_ret`` with ``drop``
        for the skipped lanes
-     - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8
-       (at most 16,383)
+     - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8,
+       saturating at 16,383
 
 A record whose header lies in a bad block is delivered with ``err`` set even
 when all of its bytes lie in the next block, as with a header in lane 31.
@@ -588,8 +589,21 @@ Record starts of a bad block
   by the starts alone. It runs to the next known start (the first field of a
   later good block, or the map of a later bad block) and is delivered with
   ``err`` set and a length of 8 × (its lanes − 1), which is the frame's
-  length rounded up to a multiple of 8. Its charge at append is therefore
-  still the record's charge.
+  length rounded up to a multiple of 8, or 9,212 for a record of 1,153
+  lanes. Its charge at append is therefore still the record's charge.
+
+  A record delimited by the starts alone is cut short in two cases, so that
+  it never takes in the records after it:
+
+  - at the first lane of a later bad block whose starts are unknown, where it
+    is delivered with ``err`` set and the lanes it has taken (8 × (lanes − 1)
+    bytes);
+  - after 1,153 lanes, a maximum record, where it is delivered with ``err``
+    set and 9,212 bytes.
+
+  The lanes from the cut to the next known start are skipped. The delivered
+  part is charged at its append and the skipped lanes as a drop, so together
+  they return the charge of every lane.
 
 Skipping
   A skip ends at the next known record start, which includes the epoch

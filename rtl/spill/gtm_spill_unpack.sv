@@ -224,6 +224,11 @@ module gtm_spill_unpack
   logic [ LANES:0] starts;
   logic [LANE_W:0] lane_start;  // first known start at or after lane_r
   logic            lane_start_found;
+  logic            cut_blind;  // blind record reaches a block with unknown starts
+
+  // A record delimited by starts alone ends where such a block begins, and the
+  // lanes after it are skipped, so it never takes in the records there.
+  assign cut_blind = bad_r && !map_valid_r && blind_r[cls] && !lost_r[cls];
 
   always_comb begin
     starts = '0;
@@ -234,8 +239,8 @@ module gtm_spill_unpack
     end else if (map_valid_r) begin
       starts[LANES-1:1] = map_r;
     end
-    lane_start       = info.stop;
-    lane_start_found = 1'b0;
+    lane_start       = cut_blind ? lane_r : info.stop;
+    lane_start_found = cut_blind;
     for (int i = LANES - 1; i >= 1; i--) begin
       if (starts[i] && ((LANE_W + 1)'(i) >= lane_r) && ((LANE_W + 1)'(i) < info.stop)) begin
         lane_start       = (LANE_W + 1)'(i);
@@ -312,6 +317,14 @@ module gtm_spill_unpack
   assign body_end = (take_hdr || take_blind) ? next_start : lane_start;
   assign body_end_found = (take_hdr || take_blind) ? next_start_found : lane_start_found;
 
+  // A blind record is cut at a maximum record and delivered with the maximum
+  // length, which keeps its charge. The lanes after the cut are skipped.
+  logic [REC_LANES_W-1:0] cap_left;  // payload lanes left before a maximum record
+  logic                   cap_hit;
+
+  assign cap_left = REC_LANES_W'((MAX_FRAME_BYTES + 7) / 8) - REC_LANES_W'(len_r[cls][LEN_W-1:3]);
+  assign cap_hit  = blind_r[cls] && (take_lanes != '0) && (REC_LANES_W'(take_lanes) == cap_left);
+
   always_comb begin
     body_lane  = (take_hdr || take_blind) ? lane_r + 1'b1 : lane_r;
     rem_eff    = take_hdr ? lane_pay[cur_lane] : rem_r[cls];
@@ -319,6 +332,9 @@ module gtm_spill_unpack
     err_eff    = take_hdr ? lane_err[cur_lane] : (err_r[cls] || take_blind);
     limit      = blind_eff ? body_end - body_lane : info.stop - body_lane;
     take_lanes = 4'd8 - 4'(fill_r[cls]);
+    if (blind_r[cls] && (cap_left < REC_LANES_W'(take_lanes))) begin
+      take_lanes = 4'(cap_left);
+    end
     if (!blind_eff && ({1'b0, rem_eff} < 12'(take_lanes))) begin
       take_lanes = 4'(rem_eff);
     end
@@ -360,7 +376,8 @@ module gtm_spill_unpack
 
   always_comb begin
     if (blind_eff) begin
-      eof = (body_lane + (LANE_W + 1)'(take_lanes) == body_end) && (body_end_found || info.at_commit)
+      eof = (((body_lane + (LANE_W + 1)'(take_lanes) == body_end)
+              && (body_end_found || info.at_commit)) || cap_hit)
             && !lost_r[cls] && (fill_end != 4'd0);
     end else begin
       eof = (take_lanes != '0) && (rem_eff == REC_LANES_W'(take_lanes));
@@ -375,7 +392,7 @@ module gtm_spill_unpack
   logic defer;
 
   assign held_emit = held_r[cls] && !lost_r[cls];
-  assign held_eof = held_emit && at_start;
+  assign held_eof = held_emit && (at_start || (bad_r && !map_valid_r));
   assign defer     = blind_eff && !eof && cell_fills
                      && (body_lane + (LANE_W + 1)'(take_lanes) == info.stop);
   assign emit = held_emit || (!defer && (eof || ((take_lanes != '0) && cell_fills)));
@@ -404,7 +421,8 @@ module gtm_spill_unpack
     out_beat.sof = take_hdr || take_blind || sof_r[cls];
     out_beat.eof = eof;
     out_beat.cls = cls;
-    out_beat.nbytes = blind_eff ? NBYTES_W'({fill_end, 3'b000} - 7'd1)
+    out_beat.nbytes = blind_eff ? (cap_hit ? NBYTES_W'((MAX_FRAME_BYTES - 1) % BEAT_BYTES)
+                                           : NBYTES_W'({fill_end, 3'b000} - 7'd1))
                                 : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
     out_beat.err = eof && (err_eff || bad_r);
     out_beat.data = cell_new;
@@ -567,6 +585,9 @@ module gtm_spill_unpack
     o_hbm_err.cls = cls;
     o_hbm_err.bytes = take_hdr ? rec_len
                                : (blind_eff ? len_r[cls] + LEN_W'({take_lanes, 3'b000}) : len_r[cls]);
+    if (cap_hit) begin
+      o_hbm_err.bytes = LEN_W'(MAX_FRAME_BYTES);
+    end
   end
 
   // OUTPUT QUEUE

@@ -266,6 +266,8 @@ module tb_spill;
   bit        r_error[HBM_TAGS];
   logic [DATA_W-1:0] r_data[HBM_TAGS][4];
   longint    ev_lost_bytes = 0;
+  int        cut_len[int];                   // flagged length of a record cut short, by frame
+  longint    cut_charge[NUM_CLASSES];        // charge of lanes skipped after such a cut
   longint    ev_seg_drop_charge = 0;
   bit        wrote_class[NUM_CLASSES];       // class has written a block since reset
   bit        seg_written[int];               // segments written since reset
@@ -431,6 +433,9 @@ module tb_spill;
     if (start < 0) begin
       return -1;
     end
+    if (cut_len.exists(id)) begin
+      return cut_len[id];
+    end
     block = start / RECORD_LANES;
     lane = start % RECORD_LANES + 1;
     if (!bad_block.exists(block)) begin
@@ -443,7 +448,7 @@ module tb_spill;
         return frames[id].len;
       end
     end
-    return round8(frames[id].len);
+    return (round8(frames[id].len) > MAX_FRAME_BYTES) ? MAX_FRAME_BYTES : round8(frames[id].len);
   endfunction
 
   function automatic bit touches_bad_block(input int id);
@@ -583,7 +588,7 @@ module tb_spill;
   task automatic final_checks();
     longint lost_charge[NUM_CLASSES];
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      lost_charge[c] = 0;
+      lost_charge[c] = cut_charge[c];
     end
     foreach (frames[id]) begin
       if (frames[id].state == F_LOST) begin
@@ -911,7 +916,8 @@ module tb_spill;
       end
     end else if (flag) begin
       // without the packing model either length is allowed
-      if (len != frames[expect_id].len && len != round8(frames[expect_id].len)) begin
+      if (len != frames[expect_id].len && len != round8(frames[expect_id].len)
+          && !(round8(frames[expect_id].len) > MAX_FRAME_BYTES && len == MAX_FRAME_BYTES)) begin
         fail($sformatf("class %0d: flagged frame %0d appended with %0d bytes, sent with %0d", c, expect_id,
                        len, frames[expect_id].len));
       end
@@ -1525,6 +1531,10 @@ module tb_spill;
   `SPILL_TEST({"first_hdr_lane31_class"},           test_first_hdr_fail(1'b1, 1'b1))
   `SPILL_TEST({"hdr_lane31_slverr"},                test_hdr_lane31_slverr())
   `SPILL_TEST({"stale_successor"},                  test_stale_successor())
+  `SPILL_TEST({"cut_at_unknown"},                   test_cut_at_unknown())
+  `SPILL_TEST({"blind_max_record"},                 test_blind_max_record())
+  `SPILL_TEST({"rd_err_chasing"},                   test_rd_err_chasing(1'b0))
+  `SPILL_TEST({"rd_err_chasing_garbage"},           test_rd_err_chasing(1'b1))
 
 `undef SPILL_TEST
 
@@ -1551,6 +1561,7 @@ module tb_spill;
       spill_cycles[c] = 0;
       max_class_cells[c] = 0;
       pack_lanes[c] = 0;
+      cut_charge[c] = 0;
       wrote_class[c] = 1'b0;
     end
     test_started = 1'b1;

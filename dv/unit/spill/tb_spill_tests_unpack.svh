@@ -233,3 +233,148 @@
     expect_delivered_clean(4);
     finish_test(100_000);
   endtask
+
+  // RECORDS DELIMITED BY THE STARTS ALONE
+  // Blocks 0 and 1 hold one 240-byte record each. An 816-byte record A starts
+  // at lane 1 of block 2 and ends at lane 10 of block 5, B (80 bytes) and C
+  // (320 bytes) follow, and C ends with block 6. The writes of blocks 5 and 6
+  // fail over never-written memory, and block 2 is read with garbage, so A's
+  // header fails and A is delimited by block 3's map. Block 5's starts are
+  // unknown, because block 6 is a failed write, so A is cut at the start of
+  // block 5 with the 92 lanes it has taken, and the skip runs to the first
+  // field of block 7. B and C are lost in that run, together with A's last
+  // 10 lanes.
+  task automatic test_cut_at_unknown();
+    int ar_before;
+    int id;
+    hold_tracked_ring();
+    cfg.flush_cycles <= FLUSH_W'(4000);
+    repeat (2) push_frame(0, 240);
+    push_frame(0, 816);
+    wait_sent();
+    while (write_bursts < 5 || awvalid || wvalid) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_write_error(2);
+    push_frame(0, 80);
+    push_frame(0, 320);
+    repeat (8) push_frame(0, random_len(60, 600));
+    wait_sent();
+    wait_for_flush();
+    id = pack_ids[0][2];
+    if (frames[id].rec_start != 2 * RECORD_LANES || frames[pack_ids[0][3]].rec_start != 5 * RECORD_LANES + 10
+        || frames[pack_ids[0][5]].rec_start != 7 * RECORD_LANES || ev_wr_err != 2) begin
+      fail($sformatf("record starts %0d, %0d, %0d with %0d wr_err events, not the layout of this case",
+                     frames[id].rec_start, frames[pack_ids[0][3]].rec_start, frames[pack_ids[0][5]].rec_start,
+                     ev_wr_err));
+    end
+    bad_block[5] = 1'b1;
+    bad_block[6] = 1'b1;
+    cut_len[id] = 8 * (3 * RECORD_LANES - 1);
+    cut_charge[0] = 8 * 10;
+
+    ar_before = ar_count;
+    release_ring(0);
+    while (ar_count < ar_before + 2) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_read_error(1, 2'b10, 1'b1);
+    wait_quiet(100_000);
+    settle_losses();
+    if (!bad_block.exists(2)) begin
+      fail("the read error did not fall on block 2");
+    end
+    expect_error_outcome(1, 2, longint'(8 * 2 * RECORD_LANES), 1);
+    if (!frames[id].flagged || frames[pack_ids[0][3]].state != F_LOST || frames[pack_ids[0][4]].state != F_LOST)
+    begin
+      fail("record A not flagged, or B and C not lost");
+    end
+    expect_delivered_clean(1);
+    expect_delivered_clean(5);
+    finish_test(100_000);
+  endtask
+
+  // A 9,212-byte record of 1,153 lanes starts at lane 1 of block 2, which is
+  // read with garbage. It is delimited by block 3's map and block 39's first
+  // field and leaves flagged with 9,212 bytes, not 9,216.
+  task automatic test_blind_max_record();
+    int ar_before;
+    int id;
+    hold_tracked_ring();
+    repeat (2) push_frame(0, 240);
+    push_frame(0, MAX_FRAME_BYTES);
+    repeat (8) push_frame(0, random_len(60, 600));
+    wait_sent();
+    wait_for_flush();
+    check_block_headers(0);
+    id = pack_ids[0][2];
+    if (frames[id].rec_start != 2 * RECORD_LANES
+        || frames[pack_ids[0][3]].rec_start != 2 * RECORD_LANES + record_lanes(MAX_FRAME_BYTES)) begin
+      fail("the maximum record does not start at lane 1 of block 2");
+    end
+    ar_before = ar_count;
+    release_ring(0);
+    while (ar_count < ar_before + 2) begin
+      @(posedge clk);
+    end
+    u_hbm.inject_read_error(1, 2'b10, 1'b1);
+    wait_quiet(100_000);
+    settle_losses();
+    if (bad_block.size() != 1 || !bad_block.exists(2)) begin
+      fail("the read error did not fall on block 2 alone");
+    end
+    expect_error_outcome(1, 0, 0, 1);
+    if (!frames[id].flagged) begin
+      fail("the maximum record left without the error flag");
+    end
+    expect_delivered_clean(3);
+    finish_test(100_000);
+  endtask
+
+  // READ ERRORS WHILE REFILL CHASES THE COMMITTED POINTER
+  // One class spills at 50 Gb/s with writes and reads taking 120 to 240
+  // cycles. Its ring is held for 150 cycles, and refill then catches up and
+  // reads up to the committed pointer, so blocks are read in two or more
+  // bursts. One read in every 300 cycles returns SLVERR. A bad burst whose
+  // block is read again in a later burst must not stop its class, and the
+  // flagged and lost frames must account for every frame.
+  int err_rereads = 0;  // reads of a block after a read of it returned an error
+  int err_overlaps = 0;  // erroring reads that end while a later read of their block is out
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && bad_block.exists(int'((araddr - cfg.hbm_base) >> 8))) begin
+      err_rereads++;
+    end
+    if (rst_n && rvalid && rready && rlast && rresp != 2'b00) begin
+      for (int t = 0; t < HBM_TAGS; t++) begin
+        if (tags_out[t] && t != int'(rid) && tag_addr[t] == tag_addr[rid]) begin
+          err_overlaps++;
+        end
+      end
+    end
+  end
+
+  task automatic test_rd_err_chasing(input bit garbage);
+    start();
+    entry_mode[0] = 1;
+    allow_flag = 1'b1;
+    allow_loss = 1'b1;
+    rate_gbps = 50;
+    u_hbm.set_latency(120, 240);
+    u_hbm.set_backpressure(20);
+    hold_ring(0);
+    push_random(600, 1, 60, 500);
+    wait_cycles(150);
+    release_ring(0);
+    while (tx_q.size() > 0 || adm_busy) begin
+      wait_cycles(300);
+      u_hbm.inject_read_error(1, 2'b10, garbage);
+    end
+    wait_quiet(200_000);
+    $display("%0d read errors, %0d reads of a block issued after an error on it, %0d outstanding when it ended, %0d rewrites",
+             ev_rd_err, err_rereads, err_overlaps, rewrites);
+    if (err_rereads + err_overlaps == 0) begin
+      fail("no block was read again after a read error, so the case was not reached");
+    end
+    finish_test(200_000);
+  endtask
