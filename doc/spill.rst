@@ -550,37 +550,71 @@ Errors
    * - Record whose header lies in a bad block, record starts known
      - Delivered with ``err`` set (see below)
      - ``hbm_err``
-   * - Record header in a bad block with no known record starts, or a record
-       header that fails in a good block
+   * - Record header in a bad block with no known record starts, a record
+       header that fails in a good block, or the lanes after a record cut
+       short (see below)
      - Lanes skipped to the next known record start, ``o_ret`` with ``drop``
        for the skipped lanes
-     - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8
-       (at most 16,383)
+     - ``lost``, one per run of skipped lanes when it ends, bytes = lanes × 8,
+       saturating at 16,383
+
+A record whose header lies in a bad block is delivered with ``err`` set even
+when all of its bytes lie in the next block, as with a header in lane 31.
 
 Record starts of a bad block
-  The record starts of block ``n`` are taken from the previous map in the
-  header of block ``n + 1`` when that burst has landed with a good header, or
-  from the packer while it is still filling block ``n`` or ``n + 1`` or while
-  block ``n`` is the last block read before the class's epoch boundary. A bad
-  block whose starts are not yet known waits, and the unpacker serves other
-  classes, while the class's next burst is still landing or block ``n + 1`` has
-  been filled. Such a block ``n + 1`` is always read before the join, because
-  the only block whose successor is not is the last block before the boundary,
-  and its starts are known. With the starts known, a header in the bad block
-  whose check passes and whose length ends exactly at the next known start is
-  used, so the frame keeps its length. Any other record starting in the bad
-  block is delimited by the starts alone. It runs to the next known start (the
-  first field of a later good block, or the map of a later bad block) and is
-  delivered with ``err`` set and a length of 8 × (its lanes − 1), which is the
-  frame's length rounded up to a multiple of 8. Its charge at append is
-  therefore still the record's charge. Two bad blocks in a row of one class
-  lose the records whose headers lie in the first of them.
+  The record starts of block ``n`` come from the packer while it is still
+  filling block ``n`` or ``n + 1``, including an empty block ``n + 1``, or
+  while block ``n`` is the last block read before the class's epoch boundary.
+  Otherwise they come from the previous map in the header of block ``n + 1``,
+  once that burst has landed with no error response and a good header, and
+  only if block ``n + 1`` is neither in the failed-write list nor in the
+  class's range. The header of a block in the list or the range may be a
+  stale copy that passes its check, so no field of it is used, neither its
+  first field nor its previous map. This applies only to headers read from
+  HBM. The packer's starts are always used.
+
+  A bad block whose starts are not yet known waits, and the unpacker serves
+  other classes, while the class's next burst is still landing or block
+  ``n + 1`` has been filled. Such a block ``n + 1`` is always read before the
+  join, because the only block whose successor is not is the last block
+  before the boundary, and its starts are known. When block ``n + 1`` has
+  landed and gives no starts, the starts of block ``n`` stay unknown and the
+  records whose headers lie in it are skipped. Two bad blocks in a row
+  therefore lose the records whose headers lie in the first, unless the
+  packer holds its starts. Here the second block is one read with an error
+  response, with a failed header, or recorded as a failed write.
+
+  With the starts known, a header in the bad block whose check passes and
+  whose length ends exactly at the next known start is used, so the frame
+  keeps its length. Any other record starting in the bad block is delimited
+  by the starts alone. It runs to the next known start (the first field of a
+  later good block, or the map of a later bad block) and is delivered with
+  ``err`` set and a length of 8 × (its lanes − 1), which is the frame's
+  length rounded up to a multiple of 8, or 9,212 for a record of 1,153
+  lanes. Its charge at append is therefore still the record's charge.
+
+  A record delimited by the starts alone is cut short in two cases, so that
+  it never takes in the records after it:
+
+  - at the first lane of a later bad block whose starts are unknown, where it
+    is delivered with ``err`` set and the lanes it has taken (8 × (lanes − 1)
+    bytes);
+  - after 1,153 lanes, a maximum record, where it is delivered with ``err``
+    set and 9,212 bytes.
+
+  The lanes from the cut to the next known start are skipped. The delivered
+  part is charged at its append and the skipped lanes as a drop, so together
+  they return the charge of every lane.
 
 Skipping
   A skip ends at the next known record start, which includes the epoch
   boundary, or at the end of a read that stopped at the committed pointer,
-  which is always a record boundary. No error
-  stops the ring.
+  which is always a record boundary. A skip that follows a failed record
+  header never ends on that header's lane, even when the lane is a known
+  start (the first field of a good block). It then ends at the next known
+  start after it, in a later burst of the class if the lane is the last of
+  its burst. The skipped lanes and the ``lost`` bytes include that lane. No
+  error stops the ring.
 
 Failed writes
   ``o_hbm_bready`` is never held low, whatever the state of the failed-write
