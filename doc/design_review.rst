@@ -10,7 +10,8 @@ the epoch boundary and the staged frames at the switch added N1 to N8, and
 the review of the raised spill entry level and the join after the last
 writer-1 append added HR1 to HR3. The review of the pool B claims and the
 register limits added SP1 to SP4 next to L1 to L3, which were found by
-reasoning. Each row gives the failing case,
+reasoning. The review of the rule that a block recorded as a failed write
+gives no record starts added FW1 to FW7. Each row gives the failing case,
 its severity, the
 fix or the reason for none, and the test or run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
@@ -610,3 +611,68 @@ bench's ``tests.txt``.
        separately
      - Not a test matter; ``seg_min_eight`` runs below the rule and counts
        its drops
+   * - FW1
+     - A full block whose write fails with the commit inside it is read in two
+       bursts while refill chases the commit pointer. The first burst retired
+       the failed-write entry, and the second took a stale tail as good, so
+       the record crossing into the next block left without ``err`` and with
+       old bytes
+     - high
+     - A failed write records the lanes it filled (all 32 for a full block,
+       the commit lane for a flush), and its entry or range retires only when
+       a read reaches that far
+     - Spill bench ``wr_err_split_read``, ``wr_err_split_read_range``;
+       assertion ``a_fail_held``
+   * - FW2
+     - A bad block read in two bursts waits for its successor's map while its
+       second burst is the same block again
+     - medium
+     - No hang: the wait ends when the class's second burst lands, whatever
+       block it reads, and the records whose headers lie in the first burst
+       are then skipped and counted. With FW1 this is the usual outcome of one
+       failed full write under chase (known issues). A per-class register of
+       the successor's header would keep those records and is not built
+     - Spill bench ``rd_err_chasing``, ``rd_err_chasing_garbage``,
+       ``wr_err_split_read``
+   * - FW3
+     - A record delimited by the starts alone ran on through a block whose
+       starts are unknown (its successor a failed write) and took in the
+       records after it, 9,280 bytes in the worked case
+     - high
+     - Such a record ends at the first lane of a later bad block whose starts
+       are unknown, or after 1,153 lanes, and the lanes after the cut are
+       skipped and counted
+     - Spill bench ``cut_at_unknown``; top ``deep_wr_err_stale``,
+       ``deep_wr_err_stale_seed2``
+   * - FW4
+     - With the failed-write list full, a range of many blocks gives no record
+       starts, so one skip run passes the 16,383-byte field of ``lost`` and
+       good records inside the range are lost
+     - medium
+     - The byte count saturates and the charge return, made per burst, stays
+       exact. The loss inside a range is the cost of the range and is listed
+       in the known issues. Runs are not split
+     - No test of a range over many blocks
+   * - FW5
+     - A range retirement and a new failure of the same class in one cycle
+       could forget the failure
+     - medium
+     - No change: the new failure starts a fresh range at its own block, as
+       the deep path section now states
+     - Assertions ``a_fail_held``, ``a_fail_kept``, ``a_range_kept`` in every
+       spill-bench and top test; no directed test of the coincidence
+   * - FW6
+     - A record delimited by the starts alone over 1,153 lanes was delivered
+       with 9,216 bytes
+     - low
+     - Delivered with 9,212 bytes, and its charge is unchanged
+     - Spill bench ``blind_max_record``
+   * - FW7
+     - The rule could be read as dropping the packer's own starts, an empty
+       partial successor matched no rule, and "two bad blocks in a row"
+       contradicted the use of a bad block's good header
+     - low
+     - Reworded: the exclusion applies to headers read from HBM, the packer's
+       starts are always used, and the two-block sentence names a second
+       block with a read error, a failed header or a failed-write record
+     - Spill bench ``stale_successor``

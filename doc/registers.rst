@@ -984,9 +984,10 @@ names:
 
 - ``HBM_LOST_FRAMES`` counts runs, not frames. The unpacker skips lanes from a
   record header it cannot trust (one in a bad block with no known record
-  starts, or one that fails its check in a good block) to the next known
-  record start, and counts one when the run ends. A run holds one record or
-  more, so two record headers of class 2 in one bad block add 1.
+  starts, or one that fails its check in a good block), or from the cut of a
+  record delimited by the starts alone, to the next known record start, and
+  counts one when the run ends. A run holds the rest of a cut record, one
+  record or more, so two record headers of class 2 in one bad block add 1.
 - ``REFILL_FRAMES`` and ``REFILL_BYTES`` count every frame appended to pool B
   by the refill writer. A drain-through frame never goes to HBM and is still
   counted, once.

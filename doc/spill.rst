@@ -357,7 +357,9 @@ Read data may return in any order across tags. Each class releases only its
 oldest outstanding burst, once all four beats have landed, and the unpacker
 takes released bursts round robin over classes. While it unpacks one burst it
 loads the next, which for the same class is the burst after the head, taken
-only when it landed without error and with a good header. It keeps a parse
+only when it landed without error and with a good header and its block is not
+recorded as a failed write. The tracker looks up the failed-write list and
+range for the two oldest bursts of each class, one cycle behind the list. It keeps a parse
 state and a partly filled cell per class, so it switches class at every burst.
 A tag is free again when its burst has been unpacked.
 
@@ -732,6 +734,6 @@ Events
   run of skipped lanes, when the run ends at a known record start or at the
   end of a read that stopped at the committed pointer. A run usually holds one
   frame, and can hold several when several record headers lie in the lanes it
-  skips. ``seg_drop`` pulses once per dropped frame.
+  skips, or only the tail of a record cut short. ``seg_drop`` pulses once per dropped frame.
   ``wr_err`` and ``rd_err`` pulse once per failed write response and per read
   burst with an error response.
