@@ -344,12 +344,13 @@ Tests in make test-top
        well-formed copy. Reads are OKAY, with 100 to 500 ns of latency and
        20% backpressure on every channel. Every local TX frame is at most 144
        beats and 9,212 bytes (9,216 when flagged), a flagged frame that names
-       one of ours has its own length or that length rounded up to 8, and
+       one of ours is no longer than its own length rounded up to 8, and
        clean frames match the model once and in order. ``HBM_ERR_FRAMES``
        equals the flagged frames, ``S2L_SPILL_FRAMES[2]`` less
        ``REFILL_FRAMES[2]`` equals the frames that never left,
-       ``HBM_LOST_FRAMES`` lies between 1 and that number when it is not
-       zero, ``HBM_WR_RESP_ERR`` equals the error responses given, and the
+       ``HBM_LOST_FRAMES`` is at least 1 when any is missing and at most
+       their number plus the flagged frames that may have been cut short,
+       ``HBM_WR_RESP_ERR`` equals the error responses given, and the
        block ends idle with ``SPILL_MODE`` zero. At least one failed write
        must leave a first-run block above another failed block
      - Record starts of a bad block, failed writes over a ring left by an

@@ -20,7 +20,7 @@
   int           stale_bytes = 0;
   longint       stale_flagged = 0;
   longint       stale_flagged_named = 0;
-  longint       stale_flagged_rounded = 0;
+  longint       stale_flagged_cut = 0;
   longint       stale_clean = 0;
   int           stale_longest = 0;
   int           stale_most_beats = 0;
@@ -48,11 +48,9 @@
     end
   end
 
-  // A flagged frame whose header lay in a bad block ends at the next known
-  // record start, which is its own record's end. Its length is its own, that
-  // length rounded up to 8, or the length of a header that passed its check
-  // and ends there, so any other length of a frame that names one of ours is
-  // a merge or a cut.
+  // A flagged frame is its own length, that length rounded up to 8, or cut
+  // short at a bad block of unknown starts, so a frame that names one of ours
+  // and runs past its own record's lanes has taken in the records after it.
   function automatic void stale_frame_end(bit flagged);
     gtm_frame    head = new();
     int          dir;
@@ -74,8 +72,8 @@
         || !stale_len.exists(seq))
       return;
     stale_flagged_named++;
-    if (stale_bytes != stale_len[seq]) stale_flagged_rounded++;
-    if (stale_bytes != stale_len[seq] && (stale_bytes + 7) / 8 != (stale_len[seq] + 7) / 8)
+    if ((stale_bytes + 7) / 8 < (stale_len[seq] + 7) / 8) stale_flagged_cut++;
+    if ((stale_bytes + 7) / 8 > (stale_len[seq] + 7) / 8)
       tb_error($sformatf("frame seq %0d of %0d bytes left flagged with %0d bytes", seq, stale_len[seq],
                          stale_bytes));
   endfunction
@@ -106,7 +104,7 @@
     model.stale_seq_limit = seq_next[DIR_S2L];
     stale_flagged = 0;
     stale_flagged_named = 0;
-    stale_flagged_rounded = 0;
+    stale_flagged_cut = 0;
     stale_clean = 0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
@@ -214,8 +212,8 @@
     $display("deep wr err stale: FLUSH_CYCLES %0d, %0d write failures (%0d SLVERR, %0d DECERR) in %0d bursts, %0d over blocks of the first run, %0d of those above a failed block",
              flush_cycles, u_hbm.error_responses, u_hbm.write_fail_slverr, u_hbm.write_fail_decerr,
              u_hbm.write_bursts, u_hbm.write_fail_stale, u_hbm.write_fail_stale_next);
-    $display("deep wr err stale: %0d frames clean and %0d flagged at local TX since the reset, %0d flagged naming a frame (%0d not at its own length), %0d naming none of this run, %0d missing",
-             stale_clean, stale_flagged, stale_flagged_named, stale_flagged_rounded, model.hbm_err_undecoded,
+    $display("deep wr err stale: %0d frames clean and %0d flagged at local TX since the reset, %0d flagged naming a frame (%0d cut short), %0d naming none of this run, %0d missing",
+             stale_clean, stale_flagged, stale_flagged_named, stale_flagged_cut, model.hbm_err_undecoded,
              model.hbm_gap_frames);
     $display("deep wr err stale: longest local TX frame %0d bytes, %0d beats; HBM_ERR_FRAMES %0d, HBM_LOST_FRAMES %0d, spilled %0d, refilled %0d",
              stale_longest, stale_most_beats, err_frames, lost_runs, spilled, refilled);
@@ -233,8 +231,11 @@
       tb_error($sformatf("%0d frames spilled and %0d refilled, but %0d frames never left local TX", spilled, refilled,
                          dropped));
     if (dropped > 0 && lost_runs == 0) tb_error($sformatf("%0d frames dropped and HBM_LOST_FRAMES is zero", dropped));
-    if (lost_runs > dropped)
-      tb_error($sformatf("HBM_LOST_FRAMES is %0d, only %0d frames are missing", lost_runs, dropped));
+    // A run of skipped lanes also follows every frame cut short, and a flagged
+    // frame that names none of ours may be one
+    if (lost_runs > dropped + stale_flagged_cut + model.hbm_err_undecoded)
+      tb_error($sformatf("HBM_LOST_FRAMES is %0d with %0d frames missing and %0d flagged frames that may be cut",
+                         lost_runs, dropped, stale_flagged_cut + model.hbm_err_undecoded));
     expect_irq(IRQ_HBM_WR_ERR, 1'b1);
     expect_irq(IRQ_HBM_RD_ERR, stale_flagged > 0);
     expect_irq(IRQ_FRAMES_LOST, lost_runs > 0);
