@@ -922,25 +922,123 @@
   endtask
 
   // TEST SELECTION
+  // One process per test keeps each generated coroutine small enough to compile quickly
   initial begin
     wait (test_started);
-    case (test_name)
-      "spec_pfc_rx_off": test_spec_pfc_rx_off();
-      "spec_pfc_tx_off": test_spec_pfc_tx_off();
-      "spec_pause_map_move": test_spec_pause_map_move();
-      "spec_strict_drr": test_spec_strict_drr();
-      "spec_rx_kinds": test_spec_rx_kinds();
-      "spec_quanta_zero": test_spec_quanta_zero();
-      "spec_pause_time_change": test_spec_pause_time_change();
-      "spec_apb_strobe": test_spec_apb_strobe();
-      "spec_spill_cells_exokay": test_spec_spill_cells_exokay();
-      "spec_xoff_map_move": test_spec_xoff_map_move();
-      "spec_reset_apb_setup": test_spec_reset_apb_setup();
-      "spec_counter_delay": test_spec_counter_delay();
-      "spec_ring_base_write": test_spec_ring_base_write();
-      "spec_spill_enable_again": test_spec_spill_enable_again();
-      "spec_flush_cycles": test_spec_flush_cycles();
-      default: ;
-    endcase
-    if (test_name.substr(0, 4) == "spec_") report();
+    if (test_name == "spec_pfc_rx_off") begin
+      test_spec_pfc_rx_off();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_pfc_tx_off") begin
+      test_spec_pfc_tx_off();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_pause_map_move") begin
+      test_spec_pause_map_move();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_strict_drr") begin
+      test_spec_strict_drr();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_rx_kinds") begin
+      test_spec_rx_kinds();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_quanta_zero") begin
+      test_spec_quanta_zero();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_pause_time_change") begin
+      test_spec_pause_time_change();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_apb_strobe") begin
+      test_spec_apb_strobe();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_spill_cells_exokay") begin
+      test_spec_spill_cells_exokay();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_xoff_map_move") begin
+      test_spec_xoff_map_move();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_reset_apb_setup") begin
+      test_spec_reset_apb_setup();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_counter_delay") begin
+      test_spec_counter_delay();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_ring_base_write") begin
+      test_spec_ring_base_write();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_spill_enable_again") begin
+      test_spec_spill_enable_again();
+      report();
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "spec_flush_cycles") begin
+      test_spec_flush_cycles();
+      report();
+    end
   end
