@@ -355,6 +355,29 @@ Tests in make test-top
        must leave a first-run block above another failed block
      - Record starts of a bad block, failed writes over a ring left by an
        earlier run
+   * - ``deep_first_hdr_bad``, ``deep_first_hdr_other``,
+       ``deep_first_hdr_lane31``
+     - Class 4 paused on local TX, 180 frames of 60 to 9,212 bytes spilled
+       (31 frames of 300 bytes added in the lane 31 variant), then released.
+       The HBM model changes the record header at the ``first`` lane of one
+       good block in the read data, by a flipped check bit or by a
+       well-formed header of class 5 (at lane 31 in the third test). The
+       frames missing at local TX must be one run starting at the damaged
+       frame, ``HBM_LOST_FRAMES`` 1, no frame flagged, every other frame once
+       and in order, and the block idle with the HBM port quiet afterwards
+     - Skipping past a failed record header at a known start
+   * - ``deep_err_hdr_lane31``
+     - ``SLVERR`` on the last beat, with intact data, of a read of a block
+       whose lane 31 holds the header of a frame of at most 240 bytes. That
+       frame must leave with ``tuser`` set and count once in
+       ``HBM_ERR_FRAMES``, and every frame must be delivered byte-exact
+     - A record header in a bad block flags its frame
+   * - ``deep_pad_zero``
+     - Spilled 61-byte frames whose last receive beat holds 0xA5 past
+       ``tkeep``. The ring in HBM is walked block by block, and every block
+       header, record header, record byte and padding byte must match the
+       HBM format, with zero padding
+     - Record format and padding
    * - ``deep_r1_eight``
      - ``SPAN_KM`` 10, every class lossless. A long local pause of every
        class (refreshed every 60,000 cycles) while 700 frames of every size
@@ -477,7 +500,10 @@ Tests in make test-top
        ``POOL_B_FREE`` 4,080 and ``S2L_TOTAL`` 0, every frame must have left
        once and in order or be counted in ``SEG_DROP_FRAMES``, and writes of
        ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` must be taken
-       without ``PSLVERR``
+       without ``PSLVERR``. On the RTL before the segment manager's clock
+       enable fix this test passed on 12 seeds, because no class's ring ended
+       exactly at a segment's end before its drops. The spill bench's
+       ``seg_release_idle`` builds that case
      - Spill clock enable after segment drops
 
 Coverage

@@ -148,6 +148,8 @@ quoted as written.
 | `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to 11 written, writes of 11 and 12 refused with PSLVERR and the register left at 1,024, a write of 13 taken | `make test`, top `reg_seg_held` |
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
 | Many entries and exits, re-entry during a hand-over, join after the last older append | 25 entries and exits, 21 hand-overs and joins on four classes with order and exactly-once on every frame; 26 hand-overs, 24 within 8 cycles of an entry; 46 joins, each within 32 cycles of a writer-1 EOF of its class and none ahead of that frame's append; re-entry before the join in 4 of 4 rounds; nothing to HBM and the spill clock off in the 200,000 cycles after the last join | `make test`, top `handover_churn`, `handover_after_entry`, `handover_join_before_append`, spill `handover_reentry` |
+| Damaged HBM data: a record header that fails at a good block's `first` lane, a header in lane 31 of a block read with `SLVERR`, failed writes over a ring left in HBM by a run before a reset (review FW1 to FW7), record padding | the damaged record skipped in one run (`HBM_LOST_FRAMES` 1) and every other frame delivered once and in order, for a flipped check bit, a header of another class and lane 31; the lane 31 frame flagged and counted; with 471 and 513 failed writes, no frame over 9,212 bytes or 144 beats, none merged, none clean with wrong data, the block idle after; every padding byte zero | `make test`, top `deep_first_hdr_bad`, `_other`, `_lane31`, `deep_err_hdr_lane31`, `deep_wr_err_stale`, `_seed2`, `deep_pad_zero`; spill `first_hdr_*`, `hdr_lane31_slverr`, `stale_successor`, `cut_at_unknown`, `blind_max_record`, `wr_err_split_read`, `_range`, `null_padding` |
+| Round robin in four-state simulation (Icarus) | with every class eligible, 222 to 225 picks of each class in 2,000 cycles; with only classes 4 to 7 eligible, each of them picked and no other | `make test`, `unit-sched` `drr_rotation`, `drr_upper_paused`, `strict_priority` |
 | 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
 | XOFF evaluation after a change | 6 cycles | `make test`, adm `l2s_latency`, `s2l_latency` |
@@ -167,8 +169,8 @@ Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
 timed at the slow corner at 400 MHz on data pins with input and output delays
 on every port, meets 400 MHz with +352.2 ps of worst setup slack, in
 `gtm_spill` (the unpacker's done class to the refill engine's late-read state,
-43 levels). It ran on the RTL before the two register floors of this revision
-(see the known issues). The top-level row holds the two quanta generators of
+43 levels). It ran on the RTL of 77571de, before the register floors of
+43e4182 and this revision's fixes (see the known issues). The top-level row holds the two quanta generators of
 `gtm_pfc`, which synthesis flattened into `gtm_top`. The block has 284 clock
 gates and no latch.
 
@@ -206,7 +208,8 @@ block the spill ports carry no port budget.
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
 400 MHz, port delays counted from the clock pin of a unit flop), on the
-previous revision's RTL, which leaves `gtm_adm` with `DEEP 0` unchanged. The
+RTL of an earlier revision. `gtm_adm` has changed since only in an assertion,
+which synthesis does not read. The
 pass criterion is every net routed, no router violation and no negative slack.
 The final-layout check's markers are reported and do not fail it.
 
@@ -244,34 +247,36 @@ weakness found by probing or reasoning.
   refill reads outstanding) at least 5 times and reach it 2 and 1 times,
   because pool B seldom sits in the 322 to 331 cell band with reads
   outstanding. `o_avail_cells` never falls below zero in them.
-- `deep_first_hdr_bad`, `deep_first_hdr_other` and `deep_first_hdr_lane31`
-  fail (known failures): a record header that fails at the first lane of a
-  good block (a flipped check bit, a well-formed header of another class, or
-  either at lane 31) is never skipped. The unpacker ends the skip on the same
-  lane and tries the header again, so the class's ring stops for good,
-  `HBM_LOST_FRAMES` counts about 15,500 runs and the class stays in spill
-  mode.
-- `deep_err_hdr_lane31` fails (known failure): a frame whose record header
-  is in lane 31 of a block read with `SLVERR` leaves local TX with `tuser`
-  clear and is not counted in `HBM_ERR_FRAMES`.
-- `deep_pad_zero` fails (known failure): the padding of a record in HBM
-  holds the bytes past `tkeep` of the frame's last receive beat instead of
-  zero.
-- `deep_wr_err_stale` and `deep_wr_err_stale_seed2` fail (known failures).
-  After a reset that leaves a class's ring in HBM, a write answered with an
-  error keeps the earlier run's well-formed block, and the unpacker still
-  takes the record starts of the block before it from that block's header.
-  Records are cut at the old ring's boundaries and merged, local TX sends
-  frames of up to 18,960 bytes (297 beats) and pool B's assertion
-  `a_wr1_frame_length` fires. Of 12 seeds of the same stimulus, 10 fail: 9
-  on the assertion and one on a flagged frame of 2,440 bytes that names a
-  frame of 844. The other two pass.
 - The 32-cycle pause reaction is counted at the port's line rate
   (`doc/interface.rst`), so cycles in which the MAC holds `tready` low are not
-  the block's delay. By reasoning, with no test: while such a MAC keeps a
-  committed frame waiting, more than one of our own PFC frames can be placed
-  ahead of it (one per 48 cycles), and each one beyond the first adds 84 wire
-  bytes (2.7 cycles at 100 Gb/s, 10.75 at 25 Gb/s) to the line-rate count.
+  the block's delay. With such a MAC the specification adds 84 wire bytes
+  (2.7 cycles at 100 Gb/s, 10.75 at 25 Gb/s) for each of our own PFC frames
+  beyond the first placed ahead of a waiting frame (one per 48 cycles), which
+  goes past the requirements' bound of one maximum frame plus 32 cycles. No
+  test places more than one PFC frame ahead of a frame.
+- A span MAC at line rate breaks the receive rule of two beats in any three
+  cycles with back-to-back frames of which one ends in a beat of 1 to 9 bytes
+  (`doc/interface.rst`). Every beat is still taken, but the 48-cycle bound on
+  a join in pool B then does not hold. No test measures a join under such
+  traffic.
+- A full block whose write fails while refill chases the commit pointer is
+  read in two bursts, and both are bad. The first waits for its successor's
+  record starts, the next burst is the same block again, so the records whose
+  headers lie in the first burst are skipped and counted in
+  `HBM_LOST_FRAMES` (review row FW2). A per-class register holding the
+  successor block's header would keep them and is not built.
+- Once the failed-write list is full, every block of a class's range gives no
+  record starts, so the records with headers in it are skipped, and a skip
+  run's bytes saturate at 16,383 (review row FW4). With about 15% of writes
+  failing after a reset, `deep_wr_err_stale` and `_seed2` refill 12 of 345
+  and 13 of 342 spilled frames of their class and skip the rest in two runs
+  each (`HBM_LOST_FRAMES` 2). No frame is merged or delivered clean with
+  wrong data.
+- `deep_seg_drop_idle` passed on 12 seeds on the RTL before the segment
+  manager's clock-enable fix, because no ring ended exactly at a segment's end
+  before its drops, so the top level has no test that fails on that fault.
+  The spill bench's `seg_release_idle` builds the case and failed before the
+  fix.
 - A class that spills because pool B runs low, rather than on its own count,
   gets a guarantee only from free cells beyond `RESERVE_CELLS` plus 10, which
   can be zero. While local TX pauses a class it reads only inside its
@@ -319,11 +324,15 @@ weakness found by probing or reasoning.
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
   they are read in the cycle they are addressed. The block has 284 clock
   gates, 283 of them in the counter store.
-- `make synth`, `make gate` and `make gate-top` ran on the RTL before this
-  revision's two new register floors (`QUANTA_STEP`, `DRR_QUANTUM`) and its style edits, which
-  were shown not to change the logic (token streams, and Yosys equivalence of
-  the five modules whose code changed). `gtm_regs` with the floors was
-  synthesized alone (`make synth SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
+- `make synth`, `make gate` and `make gate-top` of the whole block ran on
+  the RTL of 77571de. Since then 43e4182 added two register floors
+  (`QUANTA_STEP`, `DRR_QUANTUM`) and style edits, which were shown not to
+  change the logic (token streams, and Yosys equivalence of the five modules
+  whose code changed), and this revision changed the staging buffer, packer,
+  write engine, tracker, unpacker and segment manager of `gtm_spill`, the
+  round-robin index of `gtm_sched_arb` and an assertion of `gtm_adm`.
+  `gtm_regs` with the floors was synthesized alone (`make synth
+  SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
   the 31 caught rows, 16 are caught by assertions inside the RTL rather than by
   a test's own check. Five more faults were written and their run did not end
@@ -341,8 +350,9 @@ weakness found by probing or reasoning.
   its time is not measured. The top bench build alone takes about 45 min of
   CPU. A 2-core machine has not been tried.
 - Long runs (`make test-top-long`, all 15 pass in 15 minutes at five at a
-  time) ran on the RTL and testbench before this revision's register floors,
-  pause-reaction checker and deep-path test changes. The rates the link
+  time) ran on the RTL and testbench of 77571de, before the register floors,
+  pause-reaction checker and deep-path test changes of 43e4182 and this
+  revision's fixes. The rates the link
   partners print in those runs are averaged from first to last frame,
   including pauses, so they are not data rates.
 - Some rules of the interface specification have no top-level test yet
@@ -375,7 +385,3 @@ weakness found by probing or reasoning.
   number of frames in a run whose headers are lost cannot be known.
 - A frame delivered with the HBM error flag whose record header lay in a bad
   block has its length rounded up to 8 bytes (the deep path section states it).
-- The egress arbiter reads its round-robin credit vector with a signed index,
-  which a four-state simulator reads as X for classes 4 to 7, so in Icarus
-  those classes are never served under round robin. The three tests of the
-  arbiter bench (`make unit-sched`) fail on it and are known failures.
