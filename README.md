@@ -159,8 +159,8 @@ quoted as written.
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.2% lines (2,831 of 2,854), 98.0% branches (1,146 of 1,169), 32 of 32 cover points hit, over 225 test runs, on the previous revision (not re-measured on this one) | `make test` then `make coverage` |
-| Planted faults | 31 of 31 rows run caught (16 by RTL assertions, 13 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived; each row's result is from the revision named in its table line (the `adm` rows and M36, M37 on the previous revision) | `make mutants` (in CI) |
+| Line and branch coverage of `rtl/`, 90% each | 99.4% lines (2,896 of 2,914), 98.7% branches (1,176 of 1,192), 32 of 32 cover points hit, over 269 test runs of the Verilator benches, on c1e0f4f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
+| Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (the Verilator step and the C++ build run by hand in two parts) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
@@ -205,6 +205,15 @@ block the spill ports carry no port budget.
 | `u_seg` | 1,847 | 279 | 8 | 1,620.0 | +379.0 | 48 |
 | top level | 2,308 | 215 | 0 | 261.3 | +572.5 | 43 |
 | whole `u_spill` | 270,924 | 42,825 | 28 | 62,839.7 | +352.2 | 43 |
+
+`gtm_spill` of c1e0f4f, synthesized alone (`make synth SYN_TOP=gtm_spill
+SYNTH_HIERARCHICAL=1`) with input and output delays on its own ports, has
+275,683 cells, 42,877 flops and 28 macros, and meets 400 MHz at the slow
+corner with +27.6 ps. Its worst paths start at the port `i_pb_main_cells`,
+which carries a port delay here and none inside the whole block, and end in
+the refill engine and staging buffer. The submodules changed since the table
+above keep +447.5 ps (`u_trk`), +667.5 ps (`u_unpack`) and +486.2 ps
+(`u_wr`) on paths inside the unit.
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
 400 MHz, port delays counted from the clock pin of a unit flop), on the
@@ -343,12 +352,10 @@ weakness found by probing or reasoning.
   fault as M36), and a paused class refilling outside its guarantee or
   draining through (against `deep_sp2_paused`). Until they run, no top test
   is shown to fail on the old M4 and SP2 rules.
-- CI: `.ci/run` on a clean clone of the previous revision with an empty HOME
-  passed in 25.8 min of wall time and 133.7 min of CPU time on an 8-core
-  machine. This revision adds 21 top-level tests and planted faults that run
-  top-level tests, and a run of `.ci/run` on it was stopped before its end, so
-  its time is not measured. The top bench build alone takes about 45 min of
-  CPU. A 2-core machine has not been tried.
+- CI: `.ci/run` on a clean clone of c1e0f4f with an empty HOME passed in
+  22.0 min of wall time and 149.6 min of CPU time on an 8-core machine (bench
+  builds 62 min of CPU, formal 27, tests 26, planted faults 33). A 2-core
+  machine has not been tried; by the CPU total it would need about 75 min.
 - Long runs (`make test-top-long`, all 15 pass in 15 minutes at five at a
   time) ran on the RTL and testbench of 77571de, before the register floors,
   pause-reaction checker and deep-path test changes of 43e4182 and this
