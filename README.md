@@ -163,7 +163,7 @@ quoted as written.
 | Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (the Verilator step and the C++ build run by hand in two parts) |
-| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`) alone | `make synth`, `make pnr` (tables below) |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`), and by `gtm_pfc` without its final-layout check | `make synth`, `make pnr` (tables below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
 timed at the slow corner at 400 MHz on data pins with input and output delays
@@ -225,7 +225,7 @@ The final-layout check's markers are reported and do not fail it.
 | Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router violations | Final-check markers | Unrouted nets | `pnr_check.py` |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `gtm_adm`, `DEEP 0` | 18,072 | 0 | 2,584.7 | 42.4% | +644.8 / +1,383.2 | +32.2 / +27.0 | 0 | 170 | 0 | pass |
-| `gtm_pfc` | not finished: clock tree synthesis and global routing with no violation, 4,536 um2 of cells at 42%, +917 ps setup after global routing; detailed routing stopped when the machine ran out of memory (11.0 GB on four threads) | | | | | | | | | no result |
+| `gtm_pfc` (RTL of this revision) | 33,282 | 0 | 4,694.5 | 43.0% | +960.7 / +1,362.6 | +69.6 / +42.9 | 0 | not counted | 0 | fails: the final-layout check ran out of memory |
 | `gtm_cell`, `NUM_WRITERS 2 NUM_CELLS 64 FRAME_CELLS 6` | not laid out: 92,065 cells in synthesis, over the 50,000-cell limit | | | | | | | | | |
 | `gtm_spill_trk`, `gtm_spill_unpack` | not laid out: 58,255 and 71,954 cells in synthesis, over the limit, no size parameter | | | | | | | | | |
 
@@ -312,11 +312,13 @@ weakness found by probing or reasoning.
   revision that leaves the unit unchanged), with 170 final-check markers (123
   end-of-line keep-out, mostly on M2 and M3 at cell pins), which do not fail
   the check. One attempt with pin-access settings on a 189-cell trial halved
-  the markers but did not remove them. `gtm_pfc` passed clock tree synthesis
-  and global routing without violations; its detailed routing (11.0 GB on four
-  threads, 5,608 violations at 40% of its second iteration after 53 minutes)
-  was stopped by the machine running out of memory beside another job, so it
-  has no result. `gtm_adm` (`DEEP 1`), `gtm_sched` (`FIFO_DEPTH 8`),
+  the markers but did not remove them. `gtm_pfc` is routed with no router
+  violation, no antenna violation and no unrouted net, and meets setup and
+  hold at both corners on extracted parasitics, but the report step of `make
+  pnr` was killed twice by the out-of-memory killer in the final-layout check
+  (`drt::check_drc`, 19.6 GB with nothing else running), so `pnr_check.py`
+  has no final-check count and fails. Its table row comes from the same
+  report step run by hand without that check. `gtm_adm` (`DEEP 1`), `gtm_sched` (`FIFO_DEPTH 8`),
   `gtm_regs` and the spill packer, write engine, staging buffer, refill
   engine and hand-over block were not laid out. `gtm_cell` as pool B does not
   come under the 50,000-cell limit by `NUM_CELLS` (92,065 cells at `NUM_CELLS
