@@ -589,11 +589,21 @@ Record starts of a bad block
   With the starts known, a header in the bad block whose check passes and
   whose length ends exactly at the next known start is used, so the frame
   keeps its length. Any other record starting in the bad block is delimited
-  by the starts alone. It runs to the next known start (the first field of a
-  later good block, or the map of a later bad block) and is delivered with
-  ``err`` set and a length of 8 × (its lanes − 1), which is the frame's
-  length rounded up to a multiple of 8, or 9,212 for a record of 1,153
-  lanes. Its charge at append is therefore still the record's charge.
+  by the starts alone. It runs to the next known start (a later start in the
+  same block, the first field of a later good block, the map of a later bad
+  block, or the end of a read that stopped at the committed pointer) and is
+  delivered with ``err`` set and a length of 8 × (its lanes − 1), which is
+  the frame's length rounded up to a multiple of 8, or 9,212 for a record of
+  1,153 lanes. Its charge at append is therefore still the record's charge.
+
+  Where the header's length runs past its block and the block holds no later
+  known start, the start that decides the fit lies in a later burst of the
+  class. The unpacker then reads the record as one delimited by the starts
+  and keeps the header's length beside it. When the record ends at the next
+  known start with exactly the lanes of that length, the frame is delivered
+  with the header's length, and otherwise with 8 × (its lanes − 1). A stale
+  header in a failed-write block therefore never sets the length of a record
+  that runs over the blocks after it.
 
   A record delimited by the starts alone is cut short in two cases, so that
   it never takes in the records after it:
@@ -601,8 +611,10 @@ Record starts of a bad block
   - at the first lane of a later bad block whose starts are unknown, where it
     is delivered with ``err`` set and the lanes it has taken (8 × (lanes − 1)
     bytes);
-  - after 1,153 lanes, a maximum record, where it is delivered with ``err``
-    set and 9,212 bytes.
+  - after 1,153 lanes, a maximum record, unless the next known start lies
+    exactly there, where it is delivered with ``err`` set and 9,212 bytes.
+
+  A record cut short is never delivered with its header's length.
 
   The lanes from the cut to the next known start are skipped. The delivered
   part is charged at its append and the skipped lanes as a drop, so together
