@@ -591,28 +591,30 @@ Record starts of a bad block
   keeps its length. Any other record starting in the bad block is delimited
   by the starts alone. It runs to the next known start (a later start in the
   same block, the first field of a later good block, the map of a later bad
-  block, or the end of a read that stopped at the committed pointer) and is
+  block, or the end of a read that stopped at the committed pointer or at the
+  epoch boundary, also where that lies at the end of the block) and is
   delivered with ``err`` set and a length of 8 × (its lanes − 1), which is
   the frame's length rounded up to a multiple of 8, or 9,212 for a record of
   1,153 lanes. Its charge at append is therefore still the record's charge.
 
-  Where the header's length runs past its block and the block holds no later
-  known start, the start that decides the fit lies in a later burst of the
-  class. The unpacker then reads the record as one delimited by the starts
-  and keeps the header's length beside it. When the record ends at the next
-  known start with exactly the lanes of that length, the frame is delivered
-  with the header's length, and otherwise with 8 × (its lanes − 1). A stale
-  header in a failed-write block therefore never sets the length of a record
-  that runs over the blocks after it.
+  Where the header's length reaches the end of its block or runs past it, and
+  the burst holds no later known start and does not stop at the committed
+  pointer or the epoch boundary, the start that decides the fit lies in a
+  later burst of the class. The unpacker then reads the record as one
+  delimited by the starts and keeps the header's length beside it. When the
+  record ends at the next known start with exactly the lanes of that length,
+  the frame is delivered with the header's length, and otherwise with
+  8 × (its lanes − 1). A stale header in a failed-write block therefore never
+  sets the length of a record that runs over the blocks after it.
 
   A record delimited by the starts alone is cut short in two cases, so that
   it never takes in the records after it:
 
   - at the first lane of a later bad block whose starts are unknown, where it
     is delivered with ``err`` set and the lanes it has taken (8 × (lanes − 1)
-    bytes);
-  - after 1,153 lanes, a maximum record, unless the next known start lies
-    exactly there, where it is delivered with ``err`` set and 9,212 bytes.
+    bytes, or 9,212 for 1,153 lanes);
+  - after 1,153 lanes, a maximum record, with ``err`` set and 9,212 bytes,
+    except where the next known start lies exactly there.
 
   A record cut short is never delivered with its header's length.
 
