@@ -170,14 +170,14 @@ bench's ``tests.txt``.
      - low
      - No RTL fault, because the store already keeps the last two written
        sums with slot and valid bit and matches F3 first, then the older two.
-       The specification now states this history and its order
+       The specification states this history and its order
      - Regs bench ``c1_clear_read``, ``c1_clear_sweep``
    * - C2
      - The sweep takes a slot (word 1000, delta 7) in the cycle before a
        clear of every counter, and a literal reading zeroes only its copied
        delta, so 1000 is written back with the live bit set
      - low
-     - No RTL fault. The specification now says the operations in F1 and F2
+     - No RTL fault. The specification says the operations in F1 and F2
        become zero writes with the live bit set, and that the live bit is
        sampled in F0
      - Regs bench ``c2_clear_all_fold`` (folds in F1 and in F2 at the clear)
@@ -185,7 +185,7 @@ bench's ``tests.txt``.
      - An event in the first access cycle of a write to ``CNT_CLEAR`` is lost
        if the clear zeroes every delta
      - low
-     - No RTL fault. The specification now says every delta restarts from the
+     - No RTL fault. The specification says every delta restarts from the
        events of that cycle, and the meeting table names ``CNT_CLEAR.all``
      - Regs bench ``c3_clear_event``
    * - C4
@@ -193,7 +193,7 @@ bench's ``tests.txt``.
        bits' gated clock was not enabled in reset, so the count would survive
      - high
      - No RTL fault. The clock-gate enable of the live bits includes reset,
-       and the stage and history valid bits reset. The specification now says
+       and the stage and history valid bits reset. The specification says
        so
      - Regs bench ``c4_reset_live`` (read in the first cycle after reset)
    * - C5
@@ -219,7 +219,7 @@ bench's ``tests.txt``.
        per run of skipped lanes, and ``REFILL_FRAMES`` excluded drain-through
        frames that its source counts
      - low
-     - The counter table now follows the spill unit's events: runs of lost
+     - The counter table follows the spill unit's events: runs of lost
        records, and every frame appended through the refill writer. The spill
        unit is unchanged
      - Regs bench ``c7_deep_events`` (the store's side only)
@@ -294,8 +294,8 @@ bench's ``tests.txt``.
      - low
      - One join a cycle in round-robin order. The interface specification
        limits a receive port to two beats in any three cycles (with the
-       exceptions it names), so a join is taken within 24 cycles of its
-       request. Round robin is used in place of
+       exceptions it names), so the round robin takes a join within 24
+       cycles (row HR3 gives the whole bound). Round robin is used in place of
        a fixed priority so that a class that hands over again quickly cannot
        hold back the others
      - No test of two joins in one cycle yet, and no assertion of the bound
@@ -354,7 +354,7 @@ bench's ``tests.txt``.
        them
      - high
      - The RTL drains a staged frame only on the exact caught-up condition.
-       The notes now name the exact condition for drain-through and keep the
+       The notes name the exact condition for drain-through and keep the
        near bit for admission only
      - Order is checked on every frame in the top ``handover_*`` tests and
        the spill bench ``handover`` tests
@@ -366,7 +366,7 @@ bench's ``tests.txt``.
      - high
      - The join request is raised once the unit holds no frame of its own
        epoch, with the ring counted up to the epoch boundary, which is what
-       the RTL does. The design notes now say so
+       the RTL does. The design notes say so
      - Models ``pipe_spec`` and ``pipe_near`` (join on the epoch-aware
        condition); top ``handover_churn``
    * - N3
@@ -425,7 +425,7 @@ bench's ``tests.txt``.
        ``REFILL_CELLS`` at 152 a class has at most 19 reads in flight, below
        line rate at 500 ns, so the lag can stay above 64 blocks
      - low
-     - The hand-over bound now lists both exceptions and the ``REFILL_CELLS``
+     - The hand-over bound lists both exceptions and the ``REFILL_CELLS``
        condition
      - Not a test matter
    * - M3
@@ -540,8 +540,8 @@ bench's ``tests.txt``.
        before ``o_pb_resv`` drops its reservation, so ``o_avail_cells`` can
        show 3 cells fewer than the claims leave
      - low
-     - The ``RESERVE_CELLS`` floor counts these 3 cells and rises from 314 to
-       317, so the asserted ``o_avail_cells`` itself stays at zero or above
+     - The ``RESERVE_CELLS`` floor counts these 3 cells and is 317, so the
+       asserted ``o_avail_cells`` itself stays at zero or above
      - Assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``
    * - L4
      - Found in simulation (top ``deep_s2_hold``). Pool B is nearly full and
@@ -566,7 +566,7 @@ bench's ``tests.txt``.
      - medium
      - A guarantee takes only cells beyond ``RESERVE_CELLS`` plus 10, the
        one-beat frames and join cells admission can send ahead of its
-       maximum frame in the window (reviewer's first fix). The floor stays 317
+       maximum frame in the window (reviewer's first fix). The floor is 317
      - Spill bench ``guarantee_reserve_*`` (claim with the margin);
        assertions ``a_pool_b_avail_floor`` and ``p_avail_floor``; top
        ``deep_sp1_window`` with one or two one-beat frames that are not
@@ -658,7 +658,7 @@ bench's ``tests.txt``.
        could forget the failure
      - medium
      - No change: the new failure starts a fresh range at its own block, as
-       the deep path section now states
+       the deep path section states
      - Assertions ``a_fail_held``, ``a_fail_kept``, ``a_range_kept`` in every
        spill-bench and top test; no directed test of the coincidence
    * - FW6

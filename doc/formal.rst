@@ -191,8 +191,8 @@ notes:
 - The spill exit rule: no writer-0 SOF of a class that has a writer-1 frame
   between its SOF and ``o_wr1_append``.
 - No writer-1 SOF of a class while a writer-0 frame of that class is open.
-  The pool has no class lock any more, so this rule now comes from the
-  environment. In the system it follows from spill mode and the epoch rule.
+  The pool has no class lock, so this rule comes from the environment. In
+  the system it follows from spill mode and the epoch rule.
 - The hand-over is tied off: ``i_join`` is held low and every beat carries
   epoch 0, so no frame goes to a side tail and no join is taken. The
   progress task is the exception. It takes ``i_join`` and the epoch of every
@@ -257,16 +257,13 @@ at their reset cells in every task but progress, so conservation counts them
 but never sees a side run move, and the writer proof never sees a side tail
 held. The hand-over has a harness of its own, described below.
 
-The writer proof used to show that no class has frames of both writers
-between SOF and append (``a_one_writer``). That rule went with the class
-lock. A writer now holds a tail only from SOF to EOF beat, and a writer-1
-frame may start while a writer-0 frame of its class waits in the append FIFO,
-so the property was removed, as was ``a_wr1_not_on_wr0`` in its old form (no
-writer-1 beat while writer 0 has a frame between SOF and append). Note that
-``a_wr1_not_on_wr0`` now checks the pool's own open state against an
-environment rule. With that rule removed, the pool lets writer 1 onto a main
-tail held by writer 0, and the task fails ``a_wr1_not_on_wr0`` at step 2 as a
-bounded check.
+A writer holds a tail only from SOF to EOF beat, and a writer-1 frame may
+start while a writer-0 frame of its class waits in the append FIFO, so no
+property says that a class has frames of only one writer between SOF and
+append. Note that ``a_wr1_not_on_wr0`` checks the pool's own open state
+against an environment rule. With that rule removed, the pool lets writer 1
+onto a main tail held by writer 0, and the task fails ``a_wr1_not_on_wr0`` at
+step 2 as a bounded check.
 
 Cut points
 ^^^^^^^^^^
@@ -308,8 +305,8 @@ invariants are proved with the properties:
   are its open frame plus those waiting in the append FIFO, and the busy
   count the environment keeps from ``o_wr1_append`` equals the frames of
   writer 1 plus a pending report. The side state is held by ``a_side_quiet``.
-  An earlier version counted the waiting frames from the FIFO's stored words
-  instead of taking the FIFO facts above, and did not finish in 15 minutes.
+  The waiting frames are taken from the FIFO facts above, because counting
+  them from the FIFO's stored words did not finish in 15 minutes.
 - Progress: each bank queue holds at most seven entries, its head has waited
   at most ``AGE_LIMIT`` cycles, and its push count less its write count is
   its fill. Each waiting frame has an age, which is larger than that of the
@@ -320,14 +317,12 @@ invariants are proved with the properties:
   by age 22, the frame ahead of it is older and left earlier, and it leaves
   by age 24. The append FIFO holds at most 24 frames.
 
-The writer proof also needs ``a_side_quiet``. The progress proof needed it
-while the age of a slot was set only by an EOF, because the induction step
-could start with a join request pending, which the tied-off inputs never
-reached. The age is now also set when a join pushes its entry, and with
-``i_join`` and the epochs free the proof closes at k = 1 without
-``a_side_quiet``. A join pushes only in a cycle without a beat of either
-writer, so pushes still come at most one a cycle and a join entry, which
-waits for the link of one hop cell, is bounded like a one-cell frame.
+The writer proof also needs ``a_side_quiet``. The progress proof does not,
+because the age of a slot is set by a join's push as well as by an EOF, and
+with ``i_join`` and the epochs free it closes at k = 1. A join pushes only in
+a cycle without a beat of either writer, so pushes come at most one a cycle
+and a join entry, which waits for the link of one hop cell, is bounded like a
+one-cell frame.
 
 Conservation
 ^^^^^^^^^^^^
@@ -352,8 +347,9 @@ list task below asserts the same signals (``places_ok``, ``issue_held``)
 from its harness. They are left out of the RTL's formal branch, because
 ``cell_cell_conserve`` at depth 7 did not finish its step 6 in 15 min with
 them, against about 5 min without. Together with the free count they give
-``a_conservation``, and they rule out the state in which the earlier
-induction stopped, a read of a class whose count is zero.
+``a_conservation``, and they rule out a read of a class whose count is zero,
+the state from which induction with the writer invariants alone fails its
+step.
 
 The induction harness is ``fv_cell`` with ``FV_LIST`` defined (the
 ``cell_cell_conserve`` environment, with the hand-over tied off). It keeps
@@ -471,25 +467,18 @@ so the failure of ``list`` on ``a_alloc_ready`` does not show that the rest
 is inductive. The ``assumed`` task turns that check into an assumption to
 find out. Its ``chformal`` line names the two ready checks by source line
 (``gtm_cell.sv`` and ``gtm_cell_alloc.sv``), so it must follow those files.
-We made three runs of ``assumed``. The first failed the step on
-``a_inv_link``, because the last written cell of an open frame had no tie
-between its place in the frame and the harness's beat count, and the link
-rule now carries it. The second failed on ``a_conservation`` and
-``a_cell_places`` from a state in which the pool's cell count of the open
-ingress frame (``wr0_cells_r``) was not zero with no frame open, so that a
-one-cell errored frame took more cells off its class than it held. That
-count is now tied to the harness's. The third run, with both fixes, took
-12.0 min and failed the step on the reader's return-slot rule (a table fetch
-returns only while the class has its head slot and not its next slot), from
-a state in which a fetch was in flight for a class whose slots did not allow
-it. The fetch in flight must still be tied to the class's slot and table
-counts (``fetch_valid_r``, ``fetch_class_r``, ``stored_r``), and we stopped
-there. Conservation at four cells per class is therefore still not proved
-by induction. The best result is the base case
-at depth 2 of both tasks with every invariant above, and each step failure
-so far has been a missing tie between ghost and pool state rather than a
-fault of the pool, except ``a_alloc_ready``, which needs the allocator
-timing invariant.
+The link rule ties the last written cell of an open frame to the harness's
+beat count, and the pool's cell count of the open ingress frame
+(``wr0_cells_r``) is tied to the harness's. ``assumed`` fails the step on the
+reader's return-slot rule (a table fetch returns only while the class has its
+head slot and not its next slot), from a state in which a fetch is in flight
+for a class whose slots do not allow it. The fetch in flight is not tied to
+the class's slot and table counts (``fetch_valid_r``, ``fetch_class_r``,
+``stored_r``). Conservation at four cells per class is therefore not proved
+by induction. Both tasks pass the base case at depth 2 with every invariant
+above. Every step failure found has been a missing tie between ghost and
+pool state rather than a fault of the pool, except ``a_alloc_ready``, which
+needs the allocator timing invariant.
 
 About half of each run is spent reading the harness, whose per-cell and
 per-slot loops unroll to a large netlist.
@@ -506,12 +495,11 @@ of classes is a package constant, and the sequence count width (``SEQ_W``
 fixed inside ``gtm_cell``. Induction does not depend on the diameter, which
 is why the list task was built on invariants rather than a deeper bound.
 
-Earlier attempts by hand, before the list invariants, stopped as follows.
-With the writer invariants alone (``a_inv_*`` of the conserve task) the step
-failed on ``a_conservation`` and ``a_unwritten_distinct`` from a state in
-which the reader issues a cell of a class whose count is zero. ``abc pdr``
-on the count task ran 6 min, proved one of three assertions and reached
-frame 10.
+With the writer invariants alone (``a_inv_*`` of the conserve task), the
+induction step fails on ``a_conservation`` and ``a_unwritten_distinct`` from
+a state in which the reader issues a cell of a class whose count is zero.
+``abc pdr`` on the count task, run by hand for 6 min, proved one of three
+assertions and reached frame 10 (RTL of 8a86aec).
 
 With the hand-over, conservation is checked by ``cell_handover_conserve``,
 which asserts the RTL's own formal checks in the hand-over harness with one
@@ -533,8 +521,8 @@ bounded checks from reset.
    * - Fault (deliberate, in a copy)
      - Task
      - First failing assertion (step)
-   * - Writer 1 never waits for a class held by writer 0 (class lock, since
-       removed from the RTL)
+   * - Writer 1 never waits for a class held by writer 0 (a class lock,
+       which the RTL does not have)
      - ``cell_cell_writer``, depth 8
      - ``a_wr1_not_on_wr0`` (2)
    * - The free count misses the release of a scrapped cell
@@ -544,11 +532,11 @@ bounded checks from reset.
      - ``cell_cell_progress``, depth 8
      - ``a_pop_is_append`` (3)
 
-With only ``a_free_bound`` asserted, as before the conservation assertions
-moved into the harness, the second fault passed a check to depth 9. These
-faults were run before the hand-over and have not been repeated on the
-current RTL. The first has no counterpart now. On the current RTL, the
-harness that counted one tail a class failed ``a_conservation`` at step 1.
+These faults ran on the RTL of 204e303, without the hand-over, and have
+not been run on the RTL with it, where the first has no counterpart. With
+only ``a_free_bound`` asserted, the second fault passed a check to depth 9.
+On the RTL of 5edb109, with the hand-over, a harness that counts one tail a
+class fails ``a_conservation`` at step 1.
 
 Hand-over
 ^^^^^^^^^
@@ -683,8 +671,8 @@ joins and the cycles after them, but not the read of a side run, which
 comes at step 9 at the earliest. A run to depth 10 by hand spent 3.4 min on
 step 8 alone on a machine with a load of about 20.
 
-After the join test and ``a_join_after_append`` were added, the four tasks
-were run on a machine with a load of 10 to 15, some of them side by side:
+The four tasks, run on the RTL of c4a6aeb on a machine with a load of 10
+to 15, some of them side by side:
 
 .. list-table::
    :header-rows: 1
@@ -710,16 +698,16 @@ were run on a machine with a load of 10 to 15, some of them side by side:
      - 92 s
      - 88 s
 
-The order task of the revision before the join test took 799 s of processor
+Without the join test of 5cbee66 the order task took 799 s of processor
 time on the same machine, so the test does not slow it down. Its wall time
 depends on the load, and at low priority it came within 20 s of the 1,800 s
-limit. ``cell_cell_progress``, whose joins are free, was proved again in
-614 s.
+limit. ``cell_cell_progress``, whose joins are free, was proved in 614 s in
+the same runs.
 
-Earlier, at depth 9 and without ``a_x_position``, a run to depth 12 by hand
-passed steps 0 to 8 in 6 min and then spent 15 min on step 9 without
-finishing it on a machine with a load of about 20, and was stopped. ``abc
-pdr`` on the order task ran for 6 min and reached frame 4 before it was
+A run of the order task without ``a_x_position`` to depth 12 by hand (RTL of
+cb24a3e) passed steps 0 to 8 in 6 min and then spent 15 min on step 9
+without finishing it on a machine with a load of about 20, and was stopped.
+``abc pdr`` on the order task ran for 6 min and reached frame 4 before it was
 stopped.
 
 k-induction of the order task was not attempted. It would need the same
@@ -845,8 +833,8 @@ drop out of ring order.
 
 ``gtm_formal_bind.sv`` binds the checkers into every instance. A testbench
 includes them by adding ``-f dv/formal/sva/sva.f`` to its Verilator command
-line after its own file list, as the top-level testbench does. With the cell
-checker added we ran:
+line after its own file list, as the top-level testbench does. On the RTL
+and checkers of 204e303 we ran:
 
 - The top-level tests ``smoke``, ``bad_frames``, ``reset_mid``,
   ``deep_spill``, ``deep_exit_inflight``, ``deep_wr_err`` and
@@ -879,40 +867,42 @@ two checks of a writer-1 SOF on a held class were also removed from that copy.
 With the third fault, ``pressure_b`` and ``random_s_1`` stop earlier on the
 bench's own head-length check.
 
-After the cell checker was changed for the hand-over we ran the top-level
-tests ``smoke``, ``handover_exit_60`` and ``handover_join_before_append``
-with every checker bound. No checker and no assertion of ``gtm_cell`` fired.
-``smoke`` passes. The other two fail on their own listed known failures, and
-each leaves spill mode once by a hand-over. The unit and other top-level runs
-above have not been repeated with the changed checker.
+On the RTL and checkers of 8bf861d, with the cell checker following the
+hand-over, we ran the top-level tests ``smoke``, ``handover_exit_60`` and
+``handover_join_before_append`` with every checker bound. No checker and no
+assertion of ``gtm_cell`` fired. ``smoke`` passed. The other two failed on
+their own listed known failures, and each left spill mode once by a
+hand-over. The unit and other top-level runs above have not been run with
+that checker.
 
-With the hand-over checks added to ``gtm_cell_sva``, ``unit-cell`` with
-``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds added by hand passes
-all 44 tests. That bench holds ``i_join`` low and every epoch at zero, so it
+On cb24a3e, with the hand-over checks in ``gtm_cell_sva``, ``unit-cell``
+with ``gtm_fifo_sva``, ``gtm_cell_sva`` and their two binds added by hand
+passed all 44 tests. That bench holds ``i_join`` low and every epoch at zero, so it
 exercises the read checks but no join. The top-level bench with every checker
 bound ran ``smoke``, ``deep_spill``, ``deep_exit_inflight``, ``handover_60``,
 ``handover_mix``, ``handover_after_entry`` and
-``handover_join_before_append``. No checker fired. The first three pass, and
-the four hand-over tests fail only on their own listed known failures, after
-leaving spill mode by hand-overs (nine of them in ``handover_after_entry``).
-The hand-over checks have not been run against a planted fault in
-simulation.
+``handover_join_before_append``. No checker fired. The first three passed,
+and the four hand-over tests failed only on their own listed known failures,
+after leaving spill mode by hand-overs (nine of them in
+``handover_after_entry``). The hand-over checks have not been run against a
+planted fault in simulation.
 
-After ``p_read_position`` was added and join entries were put in the queue of
+On 0432dca, with ``p_read_position`` and with join entries in the queue of
 ``p_append_bound``, ``unit-cell`` with the same checkers added by hand passed
-all 44 tests. That bench takes no join, so neither change has yet met a
-hand-over in simulation. The top-level bench with the changed checker passes
-the Verilator lint of its file list, and no top-level test has been run with
-it.
+all 44 tests. That bench takes no join, so these two checks have not met a
+hand-over in simulation. The top-level bench with these checkers passes the
+Verilator lint of its file list, and no top-level test has been run with
+them.
 
-Earlier runs with the FIFO and ``gtm_adm`` checkers only:
+Runs with the FIFO and ``gtm_adm`` checkers only, on the RTL of 0926f9d,
+without the hand-over:
 
 - ``unit-adm``: all 33 tests pass with the checkers bound.
 - ``unit-spill``: 24 tests pass. ``drain_steady_60`` and ``drain_steady_1500``
   fail on the bench's own load checks, and no checker assertion fires in them.
-  Both tests went with the drain-through hold, and these runs with the
-  checkers bound have not been repeated since the hand-over was built. The
-  checker's rule that a spill bit is set with every beat at the staging does
+  Both tests belong to the drain-through hold, which the RTL does not have,
+  and the spill bench has not been run with the checkers bound on the RTL
+  with the hand-over. The checker's rule that a spill bit is set with every beat at the staging does
   not hold across a hand-over, so ``s2l_handover`` would fail it.
 - ``unit-adm`` with the ``!spill_pend`` fault above and the RTL's own
   assertions compiled out (``SYNTHESIS`` defined): ``p_mode_with_beat`` fires
@@ -922,13 +912,13 @@ Earlier runs with the FIFO and ``gtm_adm`` checkers only:
 Results
 ~~~~~~~
 
-``make formal`` ran the 14 proofs two at a time (``FORMAL_JOBS=2``) on the
-shared machine at a load of about 20 on 8 cores, with bench builds, other
-proofs and a layout beside it, after the release-lag rule was added to the
-harness. Every proof passed and the whole target took 38 min 14 s. The
-times below are wall times from that run. ``cell_cell_conserve``
-took 735 s against 304 s in an earlier run at a load of about 16, and we did
-not separate the effect of the load from that of the new rule. The time-out
+``make formal`` ran the 14 proofs of e0bd57f two at a time
+(``FORMAL_JOBS=2``) on the shared machine at a load of about 20 on 8 cores,
+with bench builds, other proofs and a layout beside it. Every proof passed
+and the whole target took 38 min 14 s. The times below are wall times from
+that run. ``cell_cell_conserve`` took 735 s against 304 s on d5f0125, which
+lacks the release-lag rule of the harness, at a load of about 16, and we did
+not separate the effect of the load from that of the rule. The time-out
 of each proof is 1,800 s, because CI runs the proofs beside the bench
 builds.
 

@@ -44,7 +44,7 @@ flop by name that is clocked straight from ``i_clk``, not through a clock gate.
 Before the clock tree is built that pin sees the ideal clock edge, so synthesis
 timing is the same as from the clock port. After clock tree synthesis an input
 path starts from the insertion delay (about 300 ps at WC) like the flop that
-captures it, and no longer loses that delay to hold.
+captures it, so that delay does not count against hold.
 
 Synthesis timing (``make synth``) leaves the reset out, because the reset net
 is not buffered before placement. Layout times it like any other input.
@@ -73,15 +73,14 @@ about 50,000 cells:
 - ``gtm_cell`` is not laid out. As pool B its size hardly depends on
   ``NUM_CELLS``, because the two eight-entry bank write queues (543 bits an
   entry), the 32-entry append FIFO and the reader are the same at every size.
-  Synthesis (``make synth SYN_TOP=gtm_cell``) gives 98,577 cells at
-  ``NUM_CELLS 512`` and 92,065 cells (16,787 flops, four macros) at
-  ``NUM_CELLS 64 FRAME_CELLS 6``, the smallest pool B of the unit testbench.
+  The README gives its synthesis size (``make synth SYN_TOP=gtm_cell``) at
+  ``NUM_CELLS 64 FRAME_CELLS 6``, the smallest pool B of the unit testbench,
+  which has 16,787 flops and four macros.
 - ``gtm_spill`` (about 270,000 cells) is laid out by submodule, each as its own
   top with its default parameters, which are those of ``gtm_spill``: the
   packer, write engine, staging buffer, refill engine, hand-over block and
-  segment manager. The tracker (``u_trk``, 59,523 cells) and the unpacker
-  (``u_unpack``, 70,358 cells) are over the limit and have no size
-  parameter, so they are not laid out.
+  segment manager. The tracker (``u_trk``) and the unpacker (``u_unpack``)
+  are over the limit and have no size parameter, so they are not laid out.
 
 The hand-over block takes the gated clock of ``gtm_spill`` on its own port
 (``i_gclk``). Laid out alone, that port gets a second clock of the same period
@@ -93,26 +92,28 @@ Floorplan and power grid
 The core is sized for 40% utilization of cells and macros together, with a
 2 um halo round every macro. The segment manager alone is set to 15%, because
 its 1,900 cells sit beside eight macros 42 um tall, and a core sized for 40%
-is too low for two rows of them and too narrow for one.
+is too low for two rows of them and too narrow for one. At 40% its macros
+with their halos take 3,010 um2 of a 4,109 um2 core, and the macro placer
+finds no tiling.
 
 The power grid is the platform's (M1 and M2 rails, M5 and M6 straps every
 5.4 um) with one addition in ``syn/pdn.tcl``. A ``fakeram_512x8`` is 4.18 um
 wide, so it can sit between two M5 straps and its M4 rails are then left
-unconnected. The power grid of the segment manager failed this way at 15%,
-on two of its eight macros. Every unrotated macro therefore gets its own M5
-straps every 2.16 um, tied to the core M6 straps. With them, every macro of
-that floorplan has vias from its M4 rails to M5 and from M5 to M6. Units
-without macros get the same grid as before.
+unconnected. Without further straps this leaves two of the eight macros of
+the segment manager (``u_successor``) unconnected at 15%. Every unrotated
+macro therefore gets its own M5 straps every 2.16 um, tied to the core M6
+straps, so every macro of that floorplan has vias from its M4 rails to M5 and
+from M5 to M6. Units without macros get the platform grid alone.
 
 Spill engine by submodule
 -------------------------
 
 ``make synth SYN_TOP=gtm_spill SYNTH_HIERARCHICAL=1`` keeps the submodules of
 ``gtm_spill`` apart and gives the table below, timed at WC at 400 MHz with the
-port delays on the ports of ``gtm_spill``. Each row counts the submodule with
-the FIFOs and RAM wrappers under it. Synthesis flattens the two smallest
-submodules (``u_ret`` and ``u_w1``) into the top level, so their cells are
-counted there.
+port delays on the ports of ``gtm_spill``, here on the RTL of a98dcad. Each
+row counts the submodule with the FIFOs and RAM wrappers under it. Synthesis
+flattens the two smallest submodules (``u_ret`` and ``u_w1``) into the top
+level, so their cells are counted there.
 
 ============  =======  ======  ======  ==========  ======================  ======
 Instance        Cells   Flops  Macros  Area (um2)  Worst setup slack (ps)  Levels
@@ -145,16 +146,16 @@ after global routing, to a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 flow has no repair after detailed routing and the extracted wires differ from
 the placement estimate.
 
-While the port delays were counted from the clock port, every input path lost
-the tree insertion delay to hold. On ``gtm_pfc`` that left 3,914 failing
-endpoints after clock tree synthesis, more than the stock repair could mend
-with its own buffers, and a repair step with the platform's hold buffers put
-in 10,914 cells (24% more cell area). With the port delays counted from a flop
-of the unit, the repair after clock tree synthesis finds no hold path under
-the 20 ps margin on ``gtm_adm`` (``DEEP 0``) nor on ``gtm_pfc``, and no setup
-path failing, so the extra repair step was removed. The ``gtm_adm`` layout in
-the results was made with that step still in place, and the step changed
-nothing because it found no path to repair.
+Port delays counted from the clock port would make every input path lose
+the tree insertion delay to hold. On ``gtm_pfc`` (RTL of d1095c9) that left
+3,914 failing endpoints after clock tree synthesis, more than the stock
+repair mends with its own buffers, and a repair step with the platform's hold
+buffers put in 10,914 cells (24% more cell area). With the port delays
+counted from a flop of the unit, the repair after clock tree synthesis finds
+no hold path under the 20 ps margin on ``gtm_adm`` (``DEEP 0``) nor on
+``gtm_pfc``, and no failing setup path, so the flow has no extra hold repair
+step. The ``gtm_adm`` layout of a98dcad ran with that step, which found no
+path to repair.
 
 Design rule checks
 ------------------
@@ -168,8 +169,8 @@ them are end-of-line keep-out and spacing markers on M2 and M3. Of its 170
 markers, 124 lie within 0.1 um of a cell pin of their own net, and the check
 finds 170 markers on the routed database before filler cells are placed too.
 
-One attempt was made to remove them by flow settings, on the quanta generator
-alone (``make pnr PNR_TOP=gtm_pfc_quanta``, 189 cells). With the stock settings
+Flow settings do not remove them. On the quanta generator alone (``make pnr
+PNR_TOP=gtm_pfc_quanta``, 189 cells, RTL of c602ab1), with the stock settings
 the final check finds 8 markers (3 end-of-line keep-out on M2, 4 on M3 and one
 metal spacing on M3). Restricting vias inside pins to M1
 (``VIA_IN_PIN_MIN_LAYER=M1``, ``VIA_IN_PIN_MAX_LAYER=M1``) and using only the
@@ -184,43 +185,18 @@ Every figure comes from ``make pnr`` with the unit and parameters named, at
 400 MHz. Setup and hold slack are the worst on the extracted parasitics of the
 final layout.
 
-``gtm_adm`` with ``DEEP 0`` (``make pnr PNR_TOP=gtm_adm PNR_PARAMS="DEEP 0"``)
-passes ``syn/pnr_check.py``. Detailed routing took 91 minutes on two threads
-and peaked at 6.3 GB.
+The README gives the figures of every unit laid out, with the RTL each ran
+on. ``gtm_adm`` with ``DEEP 0`` (``make pnr PNR_TOP=gtm_adm PNR_PARAMS="DEEP
+0"``) has 2,782 flops. Its 170 final-check markers lie 120 on M2, 37 on M3 and
+13 on M4 and M5, and they are 123 end-of-line keep-out, 28 metal spacing, 9
+end-of-line spacing, 8 corner spacing and 2 minimum width markers, each on a
+single net. Its detailed routing took 91 minutes on two threads and peaked at
+6.3 GB.
 
-=======================  ==================================================
-Figure                   ``gtm_adm``, ``DEEP 0``
-=======================  ==================================================
-Cells (flops)            18,072 (2,782)
-Macros                   0
-Area                     2,584.7 um2
-Utilization              42.4%
-Setup slack, WC / BC     +644.8 ps / +1,383.2 ps
-Hold slack, WC / BC      +32.2 ps / +27.0 ps
-Router violations        0
-Unrouted nets            0
-Final-check markers      170 (120 on M2, 37 on M3, 13 on M4 and M5)
-Marker types             123 end-of-line keep-out, 28 metal spacing, 9
-                         end-of-line spacing, 8 corner spacing, 2 minimum
-                         width, each on a single net
-=======================  ==================================================
+The segment manager (``make pnr PNR_TOP=gtm_spill_seg``) has not been laid
+out with the floorplan and power grid above.
 
-No other unit has finished layout yet. ``gtm_pfc`` passed clock tree
-synthesis and global routing with no setup or hold path under the repair
-margins (4,536 um2 of cells, 917 ps of setup slack after global routing). Its
-first detailed routing was stopped by the system running out of memory in the
-second iteration, at 11.0 GB on four threads beside another large job. It
-has not been repeated, so ``gtm_pfc`` has no layout result.
-
-Two earlier attempts on the segment manager (``make pnr
-PNR_TOP=gtm_spill_seg``) failed before placement. At 40% utilization its
-eight macros with their halos take 3,010 um2 of a 4,109 um2 core, and the
-macro placer finds no tiling for them. At 15% the macros are placed, but the
-power grid fails, because two of the ``u_successor`` macros lie between M5
-straps. The floorplan settings above address both, and the segment manager
-has not yet been tried with them.
-
-The units not yet laid out are, in the order we plan to take them, ``gtm_adm`` with
+The units not laid out are, in the order we plan to take them, ``gtm_adm`` with
 ``DEEP 1``, ``gtm_sched`` with ``FIFO_DEPTH 8``, ``gtm_regs``, then the
 packer, write engine, staging buffer, refill engine, hand-over block and
 segment manager of ``gtm_spill``.
@@ -246,20 +222,17 @@ valid is low. The silicon is not affected, because the merged logic gives the
 same result for every value of the register, but the simulation never
 recovers. Such a register must therefore be reset, or its output gated by its
 valid at a module boundary, where it feeds a counter or any other control
-state. We have met two cases:
+state. Two places in the block need this:
 
 - The credit registers of ``gtm_adm`` (``deq_charge_r`` and ``ret_charge_r``
-  with their class and drop bits). Without a reset the use counts, every XOFF
-  bit and both transmit valids are unknown from seven cycles after reset.
-- The storage of ``gtm_fifo``, read on ``o_pop_data`` while the FIFO is empty.
-  The head of the pool B append queue (``u_pend``) reaches the frame counts of
-  the pool B reader in the first cycle after reset, and the local transmit
-  valid is unknown once the first frame is read.
-
-Both are fixed in the RTL: the credit registers are reset, and the FIFO head
-reads as zero while the FIFO is empty. With both, the whole-block netlist
-passes, every control output known from reset and the four frames each way
-delivered by cycle 182.
+  with their class and drop bits) are reset. Without a reset the use counts,
+  every XOFF bit and both transmit valids are unknown from seven cycles after
+  reset.
+- The storage of ``gtm_fifo`` is read on ``o_pop_data`` while the FIFO is
+  empty, so the FIFO head reads as zero then. Otherwise the head of the pool
+  B append queue (``u_pend``) reaches the frame counts of the pool B reader in
+  the first cycle after reset, and the local transmit valid is unknown once
+  the first frame is read.
 
 To follow an unknown value, ``GATE_ARGS=+dump_from=N`` writes the whole
 netlist to ``gate.vcd`` in the build folder from cycle N on. Flops keep their
@@ -281,6 +254,6 @@ of the RAM bench). Verilator has two states, so flops and macro words start at
 random values rather than unknown. Unknown values are the job of ``make
 gate``.
 
-The whole block is large for Verilator. Yosys takes 6 minutes and 6.7 GB to
-write the 1.6 million gates, and Verilator a quarter of an hour and 8 GB to
+The whole block is large for Verilator. On the netlist of 77571de, Yosys
+takes 6 minutes and 6.7 GB to write the 1.6 million gates, and Verilator a quarter of an hour and 8 GB to
 turn them into 404 C++ files, so the build must not run beside a layout.

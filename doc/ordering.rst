@@ -101,9 +101,10 @@ ring, and the unit gives each ring frame the epoch of the records past the
 boundary, or its own epoch of the class before it. The
 unpacker's writer-1 gate and the join request use that derived epoch, and the
 boundary is retired once the pool's epoch equals that of the records past it.
-The run starts with the last packed record of either epoch, because the rule
-of the first specification compared with the previous record, and the state
-in which that record is of the other epoch is reached only after a full
+The run starts with the last packed record of either epoch, because a
+boundary rule that compares with the previous record (witness
+``pipe_boundary_prev``) fails from a state in which that record is of the
+other epoch, and that state is otherwise reached only after a full
 hand-over.
 
 We also tried a test that keeps writer 1 off a class while writer 0 holds
@@ -140,8 +141,9 @@ counterexample.
      - States
      - Time
      - Result
-   * - ``msg_spec`` (the first deep path specification, before the fixes;
-       no longer a target, its failure is kept by a witness run)
+   * - ``msg_spec`` (the message model without fixes 2 and 3, not a target
+       of ``make model``, which keeps its failure in the witness
+       ``msg_skip_to_next_block``)
      - 1,174,713
      - 179 s
      - Progress violated (finding 2)
@@ -171,9 +173,10 @@ counterexample.
        in the default runs)
      - 399,090
      - 99 s
-     - No error. Reported as a fail because the side-run cover, unreachable
-       without idle cycles, was still in (it is now removed). A later run on
-       the loaded machine ran past 300 s
+     - No error, with the side-run cover, which is unreachable without idle
+       cycles, still in the configuration and so reported as a fail. The
+       configuration leaves that cover out, and with it a run on the loaded
+       machine went past 300 s
 
 With one failed write the range behaves as a list entry freed at the end of
 its write, which is why ``msg_fixed_range`` and ``msg_fixed_release`` reach
@@ -237,7 +240,7 @@ Findings
      run's one failed write in the list, and ``msg_fixed_range`` gives the list
      no free entry, so that write goes to the range. Holding ``BREADY`` low
      only for an error response that finds the list full was the other fix
-     considered. It needs ``BREADY`` to depend on ``BRESP`` and is no longer
+     considered. It needs ``BREADY`` to depend on ``BRESP`` and is not
      modelled. Unit test ``wr_err_list_full``.
 
 4. The admission exit test needs both of its guards, read strictly.
@@ -251,7 +254,7 @@ Findings
      cleared while the first frame is still on its way to the staging, and the
      second frame reaches pool B first.
    - Resolution: "between SOF and EOF" includes the cycle of the EOF beat, as
-     the admission notes now say. These guards now belong to the idle clear.
+     the admission notes say. These guards belong to the idle clear.
      In the pipeline model with the hand-over, either missing guard shows as
      one writer of pool B finding the class's main tail held by the other.
      This case belongs to the ``adm`` unit bench or the top-level tests.
@@ -286,9 +289,9 @@ Findings
    - Fix, in the design notes: a writer holds its tail from the SOF beat to
      the EOF beat. The append FIFO keeps the order of EOF beats, so the later
      frame is still appended after the earlier one. Witness
-     ``pipe_lock_to_append``. Pool B now also waits for that append before
-     it takes the join (see the join rule below), so the RTL no longer
-     reaches the case and only the model covers it. Directed test
+     ``pipe_lock_to_append``. Pool B also waits for that append before it
+     takes the join (see the join rule below), so the RTL does not reach the
+     case and only the model covers it. Directed test
      ``handover_join_before_append``.
 
 7. The epoch boundary must be measured against the unit's own epoch.
@@ -328,8 +331,8 @@ append of that frame waits until both banks have written its cells, and bank
 reads can hold those writes back. A cover run of the pool B hand-over
 harness without the test reached a join in the cycle of that append at
 step 7. Order never depended on it, because the join entry enters the append
-FIFO behind the frame (finding 6), but the state left one more interleaving
-that no test reached.
+FIFO behind the frame (finding 6), but without the test the state has one
+more interleaving that no test reaches.
 
 With the test, every older writer-1 frame of a class is appended before its
 join, which the hand-over proof shows (``a_join_after_append``). Writer 1
@@ -339,17 +342,15 @@ raised. A class whose count is not zero is passed over by the round robin,
 as if it had no join pending, so it never holds up the joins of other
 classes.
 
-This changes the bound of the join. A frame is appended at most 24 cycles
+The bound of the join includes this wait. A frame is appended at most 24 cycles
 after its EOF beat (``QUEUE_DEPTH x (AGE_LIMIT + 1)`` of the cell pool), and
 that beat is taken before the request, so the count is zero at most 24
 cycles after ``o_pb_join``. From then the round robin takes the join within
-24 cycles, three for each of the eight classes, as before. A join is
-therefore taken at most 48 cycles after ``o_pb_join``, the figure of the
-deep path notes. Row H8 of the review record gave 24 cycles, before this
-test was added.
+24 cycles, three for each of the eight classes. A join is therefore taken
+at most 48 cycles after ``o_pb_join``, the figure of the deep path notes.
 
-The pipeline model still lets the join overtake the append, so it checks
-more interleavings than the RTL now has.
+The pipeline model lets the join overtake the append, so it checks more
+interleavings than the RTL has.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,9 +362,9 @@ What the models leave out
   already free in the message model.
 - Drop returns for segment drops, lossy classes and admission drops.
 - Reset and configuration changes.
-- More classes, frames or blocks. The message model with four frames ran past
-  five minutes and was cut back to three. The pipeline model runs with three
-  frames. Four frames without idle cycles are left out of the default runs (see
+- More classes, frames or blocks. The message model runs with three frames,
+  because with four it runs past five minutes. The pipeline model runs with
+  three frames. Four frames without idle cycles are left out of the default runs (see
   the results), and only the witness of a hand-over that does not wait for the
   previous join uses them, because two hand-overs need four frames. The
   pipeline model has one class, so it does not show that other classes never
@@ -371,8 +372,8 @@ What the models leave out
   and the drain-through rule, which never hold a frame.
 - Widening the bad range by a second failed write. The message model allows
   one write error, so ``msg_fixed_range`` sends that one to the range.
-- The hand-over in the message model, which still leaves spill mode by the
-  charge test. The epoch boundary is checked only in the pipeline model, at
+- The hand-over in the message model, which leaves spill mode by the charge
+  test alone. The epoch boundary is checked only in the pipeline model, at
   frame granularity, so the start map kept for the boundary block, a bad block
   at the boundary and reads that stop inside a block are not model-checked.
 - In the pipeline model, the order of frames inside the spill unit, the cells

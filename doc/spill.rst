@@ -395,9 +395,9 @@ Caught up
   its last packed record. It is registered and is 1 in reset. The 64 blocks
   (16 KiB) cover the steady lag at line rate with a 500 ns write and a 500 ns
   read (12.5 KB). Order does not depend on this bit, because the join waits
-  for every older frame in any case. It only keeps the side run short. At 128
-  blocks the side run grew past the class's spill threshold in the
-  ``handover_exit_*`` runs and the class spilled again after the exit.
+  for every older frame in any case. It only keeps the side run short. With
+  128 blocks (59ae1ca) the side run grew past the class's spill threshold in
+  the ``handover_exit_*`` runs and the class spilled again after the exit.
 
 Epochs
   Every class has an epoch bit in three places. ``adm_s2l`` toggles its copy

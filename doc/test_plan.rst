@@ -500,10 +500,10 @@ Tests in make test-top
        ``POOL_B_FREE`` 4,080 and ``S2L_TOTAL`` 0, every frame must have left
        once and in order or be counted in ``SEG_DROP_FRAMES``, and writes of
        ``HBM_BASE_LO``, ``HBM_BASE_HI`` and ``SEG_COUNT`` must be taken
-       without ``PSLVERR``. On the RTL before the segment manager's clock
-       enable fix this test passed on 12 seeds, because no class's ring ended
-       exactly at a segment's end before its drops. The spill bench's
-       ``seg_release_idle`` builds that case
+       without ``PSLVERR``. The test does not reach a class's ring ending
+       exactly at a segment's end before its drops (none did in 12 seeds on
+       RTL without 8239ba3). The spill bench's ``seg_release_idle`` builds
+       that case
      - Spill clock enable after segment drops
 
 Coverage

@@ -127,10 +127,10 @@ quoted as written.
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | The same, with local TX taking a beat in about 10% of cycles (32 cycles counted at line rate, `doc/interface.rst`) | one frame per run, committed before its pause, started 61, 81 and 46 cycles after the PFC's `tlast`, 13.2, 25.2 and 11.1 cycles at line rate; none late at line rate | `make test`, top `deep_s2_guarantee_seed3`, `_seed11`, `_seed31` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero lossless drops (8,000 frames span to local, 4,000 local to span, once and in order); deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,739,248 (lossless and lossy mix, 1,844 lossy frames tail-dropped); longest XOFF received by the local switch 21,014 and 115,325 cycles, behind one 20,000- and one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
-| Lossless at 100 km with local pauses driving the deep buffer past XOFF, line rate each way, 500 ns reads, 20% backpressure | 3,000 frames each way once and in order, no drop; 8 XOFF rises on span TX; deep buffer peak 4,178,240 bytes against a shared pool of 1,000,000; 6,453,504 bytes to HBM in 25,209 bursts, all full | `make test-top-long`, `line_rate_100km` |
-| Every class lossless and spilled at 100 km (R1) | all eight classes in spill mode under a refreshed local pause, then released; 1,000 frames span to local and 300 local to span once and in order; 1,398,784 bytes to HBM, every burst full | `make test-top-long`, `deep_r1_eight_100km` |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long`, `r11_refresh_25`, `_50`, `_100` |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero lossless drops (8,000 frames span to local, 4,000 local to span, once and in order); deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,739,248 (lossless and lossy mix, 1,844 lossy frames tail-dropped); longest XOFF received by the local switch 21,014 and 115,325 cycles, behind one 20,000- and one 65,535-quanta far-end pause | `make test-top-long` on 77571de, `lossless_100km`, `lossless_mix_100km` |
+| Lossless at 100 km with local pauses driving the deep buffer past XOFF, line rate each way, 500 ns reads, 20% backpressure | 3,000 frames each way once and in order, no drop; 8 XOFF rises on span TX; deep buffer peak 4,178,240 bytes against a shared pool of 1,000,000; 6,453,504 bytes to HBM in 25,209 bursts, all full | `make test-top-long` on 77571de, `line_rate_100km` |
+| Every class lossless and spilled at 100 km (R1) | all eight classes in spill mode under a refreshed local pause, then released; 1,000 frames span to local and 300 local to span once and in order; 1,398,784 bytes to HBM, every burst full | `make test-top-long` on 77571de, `deep_r1_eight_100km` |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long` on 77571de, `r11_refresh_25`, `_50`, `_100` |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
 | Pool B reservations (R5, S2) at `RESERVE_CELLS` 317 | class-5 starts with refill reads outstanding and class 5 entering spill mode with pool B held by four spilling classes, never below zero; 150 of 150 frames of the released class in 10,000 cycles (the race tests fall short of their case, see the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
@@ -142,7 +142,7 @@ quoted as written.
 | Refresh period across a `PAUSE_TIME` write during XOFF | next refresh 4,196 cycles after the XOFF frame (old half time 4,194.3), the one after 1,048 cycles (new half time 1,048.6), both carrying the new time | `make test`, top `spec_pause_time_change` |
 | Counter event delays of the register map (`RX_FRAMES` 2 cycles, `PFC_RX` 3) | 400 back-to-back reads exact, 88 and 4 of them with a frame at the boundary | `make test`, top `spec_counter_delay` |
 | Reserve kept with spilling disabled (review M3) | at 300 free cells with class 2 spilling and `SPILL_CTRL.enable` clear, a class 3 jumbo frame is dropped as an overrun and no hand-over is taken below the reserve | `make test`, adm `s2l_reserve_off` |
-| Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101`, which lost 90 frames before the packer fix, passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
+| Segment links when a record ends on the last lane of a segment | 11 of 11 frames delivered, none flagged or lost; `deep_r5_reserve_seed101` passes | `make test`, spill `seg_exact_fit`, top `deep_r5_reserve_seed101` |
 | Counter wrap and tear-free 64-bit reads | 12 counters preset below 2^32, 2^64 or a high-word carry wrap to the model's count; 237 pair reads under line-rate traffic, 7 with the low word wrapping between the two reads, none torn | `make test`, top `counter_wrap`, `counter_tear`, `counter_clear_cases` |
 | Ring area locked until the join (review N3) | `HBM_BASE_LO` refused with PSLVERR while the spill bits read 0 and `SPILL_MODE.clk_en` 1, taken once the unit is idle | `make test`, top `reg_hbm_clk_en` |
 | `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to 11 written, writes of 11 and 12 refused with PSLVERR and the register left at 1,024, a write of 13 taken | `make test`, top `reg_seg_held` |
@@ -161,18 +161,18 @@ quoted as written.
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.4% lines (2,896 of 2,914), 98.7% branches (1,176 of 1,192), 32 of 32 cover points hit, over 269 test runs of the Verilator benches, on c1e0f4f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
 | Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
-| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
-| Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (the Verilator step and the C++ build run by hand in two parts) |
-| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`), and by `gtm_pfc` without its final-layout check | `make synth`, `make pnr` (tables below) |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth`, on 77571de |
+| Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
+| 400 MHz at the slow corner | met by the whole block in synthesis on 77571de, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
 timed at the slow corner at 400 MHz on data pins with input and output delays
 on every port, meets 400 MHz with +352.2 ps of worst setup slack, in
 `gtm_spill` (the unpacker's done class to the refill engine's late-read state,
-43 levels). It ran on the RTL of 77571de, before the register floors of
-43e4182 and this revision's fixes (see the known issues). The top-level row holds the two quanta generators of
+43 levels). It ran on the RTL of 77571de, and the known issues list the RTL
+changes after it. The top-level row holds the two quanta generators of
 `gtm_pfc`, which synthesis flattened into `gtm_top`. The block has 284 clock
-gates and no latch.
+gates, 283 of them in the counter store, and no latch.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
@@ -211,23 +211,24 @@ SYNTH_HIERARCHICAL=1`) with input and output delays on its own ports, has
 275,683 cells, 42,877 flops and 28 macros, and meets 400 MHz at the slow
 corner with +27.6 ps. Its worst paths start at the port `i_pb_main_cells`,
 which carries a port delay here and none inside the whole block, and end in
-the refill engine and staging buffer. The submodules changed since the table
-above keep +447.5 ps (`u_trk`), +667.5 ps (`u_unpack`) and +486.2 ps
-(`u_wr`) on paths inside the unit.
+the refill engine and staging buffer. On paths inside the unit the tracker
+has +447.5 ps (`u_trk`), the unpacker +667.5 ps (`u_unpack`) and the write
+engine +486.2 ps (`u_wr`).
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
-400 MHz, port delays counted from the clock pin of a unit flop), on the
-RTL of an earlier revision. `gtm_adm` has changed since only in an assertion,
-which synthesis does not read. The
-pass criterion is every net routed, no router violation and no negative slack.
-The final-layout check's markers are reported and do not fail it.
+400 MHz, port delays counted from the clock pin of a unit flop), on the RTL
+each row names. After a98dcad `gtm_adm` changed in its hand-over and raised
+entry level terms, which `DEEP 0` ties off, in the naming of its dequeue
+charge and in assertions. The pass criterion is every net routed, no router
+violation and no negative slack. The final-layout check's markers are
+reported and do not fail it.
 
 | Unit (`PNR_TOP`, `PNR_PARAMS`) | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router violations | Final-check markers | Unrouted nets | `pnr_check.py` |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `gtm_adm`, `DEEP 0` | 18,072 | 0 | 2,584.7 | 42.4% | +644.8 / +1,383.2 | +32.2 / +27.0 | 0 | 170 | 0 | pass |
-| `gtm_pfc` (RTL of this revision) | 33,282 | 0 | 4,694.5 | 43.0% | +960.7 / +1,362.6 | +69.6 / +42.9 | 0 | not counted | 0 | fails: the final-layout check ran out of memory |
-| `gtm_cell`, `NUM_WRITERS 2 NUM_CELLS 64 FRAME_CELLS 6` | not laid out: 92,065 cells in synthesis, over the 50,000-cell limit | | | | | | | | | |
-| `gtm_spill_trk`, `gtm_spill_unpack` | not laid out: 58,255 and 71,954 cells in synthesis, over the limit, no size parameter | | | | | | | | | |
+| `gtm_adm`, `DEEP 0` (RTL of a98dcad) | 18,072 | 0 | 2,584.7 | 42.4% | +644.8 / +1,383.2 | +32.2 / +27.0 | 0 | 170 | 0 | pass |
+| `gtm_pfc` (RTL of c1e0f4f) | 33,282 | 0 | 4,694.5 | 43.0% | +960.7 / +1,362.6 | +69.6 / +42.9 | 0 | not counted | 0 | fails: the final-layout check ran out of memory |
+| `gtm_cell`, `NUM_WRITERS 2 NUM_CELLS 64 FRAME_CELLS 6` | not laid out: 92,065 cells in synthesis (98,577 at `NUM_CELLS 512`, RTL of 0d43974), over the 50,000-cell limit | | | | | | | | | |
+| `gtm_spill_trk`, `gtm_spill_unpack` | not laid out: 58,255 and 71,954 cells in synthesis (RTL of 77571de), over the limit, no size parameter | | | | | | | | | |
 
 ## Known issues
 
@@ -281,11 +282,11 @@ weakness found by probing or reasoning.
   and 13 of 342 spilled frames of their class and skip the rest in two runs
   each (`HBM_LOST_FRAMES` 2). No frame is merged or delivered clean with
   wrong data.
-- `deep_seg_drop_idle` passed on 12 seeds on the RTL before the segment
-  manager's clock-enable fix, because no ring ended exactly at a segment's end
-  before its drops, so the top level has no test that fails on that fault.
-  The spill bench's `seg_release_idle` builds the case and failed before the
-  fix.
+- No top-level test reaches a ring that ends exactly at a segment's end
+  before its drops, the case in which the segment manager must free the spill
+  clock while the segment waits for its successor lookup. `deep_seg_drop_idle`
+  does not reach it (see the test plan), and the spill bench's
+  `seg_release_idle` builds it.
 - A class that spills because pool B runs low, rather than on its own count,
   gets a guarantee only from free cells beyond `RESERVE_CELLS` plus 10, which
   can be zero. While local TX pauses a class it reads only inside its
@@ -295,55 +296,52 @@ weakness found by probing or reasoning.
   area. Lossless operation needs the sizing rule of the register map (994
   segments at the reset pool limit), which the block does not check against
   `S2L_POOL_LIMIT`.
-- Formal: cell conservation is still only bounded (depth 7, counts depth 8,
-  with hand-overs depth 8), below the requirement of a proof at four cells per
-  class. Three k-induction runs (k = 2) of the per-cell list invariants pass
-  their base case and fail the step, last on the reader's table fetch in
-  flight and on the allocator timing invariant, which is not written. Those
-  harnesses (`dv/formal/cell/induction/`) run by hand, not in `make formal`.
-  The same work found that at `FRAME_CELLS` 4 a write can find no ready cell,
+- Formal: cell conservation is only bounded (depth 7, counts depth 8, with
+  hand-overs depth 8), below the requirement of a proof at four cells per
+  class. k-induction (k = 2) of the per-cell list invariants passes its base
+  case and fails the step on `a_alloc_ready`, which needs an allocator timing
+  invariant that is not written, and with that check assumed, on the reader's
+  table fetch in flight. Those harnesses (`dv/formal/cell/induction/`) run by
+  hand, not in `make formal`. At `FRAME_CELLS` 4 a write can find no ready cell,
   because a released cell counts as available about three cycles before it
   reaches a ready queue. At the shipped size admission needs 144 cells against
   at most about 6 on their way, so by reasoning the block is safe, but
   `gtm_cell` accepts a `FRAME_CELLS` as low as 2. `cell_handover_order` takes
   up to 1,460 s of its 1,800 s time-out on a loaded machine.
 - Layout: only `gtm_adm` (`DEEP 0`) passes `make pnr` (every net routed, no
-  router violation, setup and hold met at WC and BC, on the RTL of an earlier
-  revision that leaves the unit unchanged), with 170 final-check markers (123
-  end-of-line keep-out, mostly on M2 and M3 at cell pins), which do not fail
-  the check. One attempt with pin-access settings on a 189-cell trial halved
-  the markers but did not remove them. `gtm_pfc` is routed with no router
-  violation, no antenna violation and no unrouted net, and meets setup and
-  hold at both corners on extracted parasitics, but the report step of `make
-  pnr` was killed twice by the out-of-memory killer in the final-layout check
+  router violation, setup and hold met at WC and BC), with 170 final-check
+  markers (123 end-of-line keep-out, mostly on M2 and M3 at cell pins), which
+  do not fail the check. Pin-access settings halve the markers of a 189-cell
+  trial but do not remove them (`doc/implementation.rst`). `gtm_pfc` is
+  routed with no router violation, no antenna violation and no unrouted net,
+  and meets setup and hold at both corners on extracted parasitics, but the
+  report step of `make pnr` runs out of memory in the final-layout check
   (`drt::check_drc`, 19.6 GB with nothing else running), so `pnr_check.py`
   has no final-check count and fails. Its table row comes from the same
   report step run by hand without that check. `gtm_adm` (`DEEP 1`), `gtm_sched` (`FIFO_DEPTH 8`),
   `gtm_regs` and the spill packer, write engine, staging buffer, refill
   engine and hand-over block were not laid out. `gtm_cell` as pool B does not
-  come under the 50,000-cell limit by `NUM_CELLS` (92,065 cells at `NUM_CELLS
-  64 FRAME_CELLS 6`, 98,577 at 512, `make synth SYN_TOP=gtm_cell`), because
-  its bank write queues, append FIFO and reader do not scale with it. The
-  spill tracker (58,255 cells) and unpacker (71,954) exceed the limit and
-  have no size parameter. The segment manager failed twice before placement
-  (no macro tiling at 40% utilization, power grid open on two narrow macros at
-  15%); `syn/pdn.tcl` now adds M5 straps over every macro for its next
-  attempt, which has not run.
+  come under the 50,000-cell limit by `NUM_CELLS`, and the spill tracker and
+  unpacker exceed it with no size parameter (table above,
+  `doc/implementation.rst`). The segment manager has not been laid out with
+  the 15% utilization and the macro straps of `syn/pdn.tcl`. Without them it
+  stops before placement (no macro tiling at 40% utilization, power grid open
+  on two narrow macros at 15%).
 - Area: the whole block is 774,082 cells beside 163 macros (`make synth`).
   The free-cell allocators (about 15,000 cells each, four of them) stay in
   flops, because each bank takes one allocation and two releases a cycle, and
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
-  they are read in the cycle they are addressed. The block has 284 clock
-  gates, 283 of them in the counter store.
-- `make synth`, `make gate` and `make gate-top` of the whole block ran on
-  the RTL of 77571de. Since then 43e4182 added two register floors
-  (`QUANTA_STEP`, `DRR_QUANTUM`) and style edits, which were shown not to
-  change the logic (token streams, and Yosys equivalence of the five modules
-  whose code changed), and this revision changed the staging buffer, packer,
-  write engine, tracker, unpacker and segment manager of `gtm_spill`, the
-  round-robin index of `gtm_sched_arb` and an assertion of `gtm_adm`.
-  `gtm_regs` with the floors was synthesized alone (`make synth
-  SYN_TOP=gtm_regs`): 29,770 cells, +815.6 ps.
+  they are read in the cycle they are addressed.
+- `make synth`, `make gate` and `make gate-top` of the whole block are of
+  the RTL of 77571de. The RTL of c1e0f4f, which this revision keeps, differs
+  from it in the two register floors of 43e4182 (`QUANTA_STEP`,
+  `DRR_QUANTUM`), in style edits of 43e4182 that leave the logic as it was
+  (same token streams, and Yosys equivalence of the five modules whose code
+  changed), and in the staging buffer, packer, write engine, tracker,
+  unpacker and segment manager of `gtm_spill`, the round-robin index of
+  `gtm_sched_arb` and an assertion of `gtm_adm`. `gtm_regs` with the floors
+  (RTL of 89f5083, the same as this revision's), synthesized alone (`make
+  synth SYN_TOP=gtm_regs`), has 29,770 cells and +815.6 ps.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
   the 31 caught rows, 16 are caught by assertions inside the RTL rather than by
   a test's own check. Five more faults were written and their run did not end
@@ -352,16 +350,17 @@ weakness found by probing or reasoning.
   (against `deep_s2_guarantee_seed3` and `_seed11`), the guarantee taken from
   every free cell (against `deep_m4_window`; the spill bench catches the same
   fault as M36), and a paused class refilling outside its guarantee or
-  draining through (against `deep_sp2_paused`). Until they run, no top test
-  is shown to fail on the old M4 and SP2 rules.
+  draining through (against `deep_sp2_paused`). No top test is therefore
+  shown to fail with the claim rule of row M4 or the paused-class rule of row
+  SP2 undone.
 - CI: `.ci/run` on a clean clone of c1e0f4f with an empty HOME passed in
   22.0 min of wall time and 149.6 min of CPU time on an 8-core machine (bench
   builds 62 min of CPU, formal 27, tests 26, planted faults 33). A 2-core
   machine has not been tried; by the CPU total it would need about 75 min.
 - Long runs (`make test-top-long`, all 15 pass in 15 minutes at five at a
-  time) ran on the RTL and testbench of 77571de, before the register floors,
-  pause-reaction checker and deep-path test changes of 43e4182 and this
-  revision's fixes. The rates the link
+  time) ran on the RTL and testbench of 77571de, without the register floors,
+  pause-reaction checker and deep-path test changes of 43e4182 and the RTL
+  changes listed above up to c1e0f4f. The rates the link
   partners print in those runs are averaged from first to last frame,
   including pauses, so they are not data rates.
 - Some rules of the interface specification have no top-level test yet
@@ -379,7 +378,7 @@ weakness found by probing or reasoning.
   stages. The top-level checkers read a few internal nets of `gtm_top`
   (status, events, spill clock enable, pool B ports) for per-cycle checks. The
   `gtm_regs` bench never drives `PENABLE` high with `PSEL` low. Its nine
-  random-mode tests still share one process, because their stimulus depends
+  random-mode tests share one process, because their stimulus depends
   on the order of two processes in one time step.
 - The cell-place checks (`a_cell_places`) run over every cell each cycle in
   simulation and double the run time of the `gtm_cell` bench.
@@ -387,8 +386,9 @@ weakness found by probing or reasoning.
   record-start search of `gtm_spill_unpack_check`, which only slows
   simulation; `make elab` finds no loop.
 - In hierarchical synthesis the pool's `gtm_cell_write` and `gtm_cell_join`
-  stay modules of their own. Pool B alone gives 148,763 cells against 146,630
-  before the split and +545.4 ps against +593.0 ps worst slack (`make synth
+  stay modules of their own. Pool B alone gives 148,763 cells and +545.4 ps
+  worst slack on the RTL of 1f4bfb2, which made them modules, against
+  146,630 cells and +593.0 ps on its parent 51b5b95 (`make synth
   SYN_TOP=gtm_cell SYN_PARAMS="NUM_WRITERS 2" SYNTH_HIERARCHICAL=1`).
 - `HBM_LOST_FRAMES` counts runs of lost records, not frames, because the
   number of frames in a run whose headers are lost cannot be known.
