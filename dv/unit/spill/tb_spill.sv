@@ -267,8 +267,8 @@ module tb_spill;
   bit        r_error[HBM_TAGS];
   logic [DATA_W-1:0] r_data[HBM_TAGS][4];
   longint    ev_lost_bytes = 0;
-  int        cut_len[int];                   // flagged length of a record cut short, by frame
-  longint    cut_charge[NUM_CLASSES];        // charge of lanes skipped after such a cut
+  int        cut_len[int];                   // flagged length a test works out itself, by frame
+  longint    cut_charge[NUM_CLASSES];        // charge of lanes skipped after a record cut short
   longint    ev_seg_drop_charge = 0;
   bit        wrote_class[NUM_CLASSES];       // class has written a block since reset
   bit        seg_written[int];               // segments written since reset
@@ -1477,6 +1477,7 @@ module tb_spill;
   `include "tb_spill_tests_stage.svh"
   `include "tb_spill_tests_wr.svh"
   `include "tb_spill_tests_unpack.svh"
+  `include "tb_spill_tests_stale.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1547,6 +1548,17 @@ module tb_spill;
   `SPILL_TEST({"blind_max_record"},                 test_blind_max_record())
   `SPILL_TEST({"rd_err_chasing"},                   test_rd_err_chasing(1'b0))
   `SPILL_TEST({"rd_err_chasing_garbage"},           test_rd_err_chasing(1'b1))
+  `SPILL_TEST({"stale_hdr_longer"},                 test_stale_hdr(7603, 2690, 1'b0, 1'b0))
+  `SPILL_TEST({"stale_hdr_shorter"},                test_stale_hdr(319, 7239, 1'b1, 1'b0))
+  `SPILL_TEST({"stale_hdr_burst_end"},              test_stale_hdr(7603, 1728, 1'b0, 1'b0))
+  `SPILL_TEST({"stale_hdr_ring_end"},               test_stale_hdr(7603, 2690, 1'b0, 1'b1))
+  `SPILL_TEST({"stale_hdr_same_lanes"},             test_stale_hdr(2693, 2690, 1'b0, 1'b0))
+  `SPILL_TEST({"stale_hdr_max"},                    test_stale_hdr(4947, 9210, 1'b1, 1'b0))
+  `SPILL_TEST({"stale_hdr_next_bad"},               test_stale_hdr_next_bad())
+  `SPILL_TEST({"stale_hdr_cut"},                    test_stale_hdr_cut())
+  `SPILL_TEST({"slverr_hdr_later_exact"},           test_slverr_hdr_exact(700))
+  `SPILL_TEST({"slverr_hdr_burst_end"},             test_slverr_hdr_exact(1728))
+  `SPILL_TEST({"slverr_hdr_max"},                   test_slverr_hdr_exact(9210))
 
 `undef SPILL_TEST
 
