@@ -216,6 +216,50 @@ module gtm_hbm_slave #(
     return 1'b1;
   endfunction
 
+  // FAULTS AT ONE BLOCK ADDRESS
+  // An armed write fails once, at the next write of its block, and leaves
+  // memory as it was. An armed read error stays on its block until cleared,
+  // so a block read in two parts fails in both, and its data is returned
+  // intact.
+  bit          block_wr_armed = 1'b0;
+  addr_t       block_wr_addr = '0;
+  logic [1:0]  block_wr_resp = RESP_SLVERR;
+  int unsigned block_wr_hits = 0;
+  int unsigned block_wr_burst = 0;         // write_bursts count of the failed write, from 1
+  bit          block_rd_armed = 1'b0;
+  addr_t       block_rd_addr = '0;
+  logic [1:0]  block_rd_resp = RESP_SLVERR;
+  int unsigned block_rd_hits = 0;
+
+  task automatic fail_next_write_at(input addr_t block, input logic [1:0] resp);
+    block_wr_armed = 1'b1;
+    block_wr_addr = block & ~addr_t'(BURST_BYTES - 1);
+    block_wr_resp = resp;
+    block_wr_hits = 0;
+    block_wr_burst = 0;
+  endtask
+
+  task automatic fail_reads_at(input addr_t block, input logic [1:0] resp);
+    block_rd_armed = 1'b1;
+    block_rd_addr = block & ~addr_t'(BURST_BYTES - 1);
+    block_rd_resp = resp;
+    block_rd_hits = 0;
+  endtask
+
+  task automatic clear_block_faults();
+    block_wr_armed = 1'b0;
+    block_rd_armed = 1'b0;
+  endtask
+
+  function automatic bit block_write_fail(input addr_t addr);
+    if (!block_wr_armed || (addr & ~addr_t'(BURST_BYTES - 1)) != block_wr_addr) return 1'b0;
+    block_wr_armed = 1'b0;
+    block_wr_hits++;
+    block_wr_burst = write_bursts + 1;
+    write_errors++;
+    return 1'b1;
+  endfunction
+
   // A response already offered stays until it is taken
   function automatic bit b_stall();
     if (b_bp_percent == 0 || (o_bvalid && !i_bready)) return 1'b0;
@@ -292,6 +336,7 @@ module gtm_hbm_slave #(
     bresp_t  resp;
     bit      fail;
     bit      random_fail;
+    bit      block_fail;
     int      bytes;
     aw = aw_q.pop_front();
     burst = w_q.pop_front();
@@ -300,8 +345,9 @@ module gtm_hbm_slave #(
       wr_err_used++;
       write_errors++;
     end
-    random_fail = !fail && random_write_fail(aw.addr);
-    fail = fail || random_fail;
+    block_fail = !fail && block_write_fail(aw.addr);
+    random_fail = !fail && !block_fail && random_write_fail(aw.addr);
+    fail = fail || block_fail || random_fail;
     bytes = 0;
     for (int beat = 0; beat < BURST_BEATS; beat++) begin
       addr_t a;
@@ -324,7 +370,7 @@ module gtm_hbm_slave #(
       full_write_bursts++;
     end
     resp.id = aw.id;
-    resp.resp = !fail ? RESP_OKAY : (random_fail ? wr_fail_code : RESP_SLVERR);
+    resp.resp = !fail ? RESP_OKAY : random_fail ? wr_fail_code : block_fail ? block_wr_resp : RESP_SLVERR;
     resp.due = cycle + latency();
     if (resp.due < last_b_due) begin
       resp.due = last_b_due;
@@ -558,6 +604,10 @@ module gtm_hbm_slave #(
           read_errors++;
           rd.resp = rd_err_resp;
           rd.garbage = rd_err_garbage;
+        end else if (block_rd_armed && (i_araddr & ~addr_t'(BURST_BYTES - 1)) == block_rd_addr) begin
+          block_rd_hits++;
+          read_errors++;
+          rd.resp = block_rd_resp;
         end
         rd_q.push_back(rd);
         read_bursts++;

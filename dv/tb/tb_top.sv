@@ -301,6 +301,7 @@ module tb_top;
   `include "tb_misc_fault_tests.svh"
   `include "tb_deep_fault_tests.svh"
   `include "tb_deep_stale_tests.svh"
+  `include "tb_deep_stale_hdr_tests.svh"
 `endif
 
   // Cycle watchdog
