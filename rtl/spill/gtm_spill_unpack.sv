@@ -162,6 +162,7 @@ module gtm_spill_unpack
   logic           [ LANES-1:0]                  lane_good;
   logic           [ LANES-1:0][REC_LANES_W-1:0] lane_pay;
   logic           [ LANES-1:0]                  lane_fits;
+  logic           [ LANES-1:0]                  lane_cand;
   logic           [ LANES-1:0]                  lane_err;
   logic                                         burst_done;
   gtm_spill_tag_t                               info;
@@ -179,6 +180,7 @@ module gtm_spill_unpack
       .o_lane_good  (lane_good),
       .o_lane_pay   (lane_pay),
       .o_lane_fits  (lane_fits),
+      .o_lane_cand  (lane_cand),
       .o_lane_err   (lane_err),
       .i_fail_valid (i_fail_valid),
       .i_fail_cls   (i_fail_cls),
@@ -213,6 +215,8 @@ module gtm_spill_unpack
   logic [NUM_CLASSES-1:0] lost_r;  // skipping to a known record start
   logic [NUM_CLASSES-1:0] blind_r;  // record without a trusted header
   logic [NUM_CLASSES-1:0] held_r;  // full cell of a blind record kept back
+  logic [NUM_CLASSES-1:0] cand_r;  // blind record whose header length is still on trial
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] cand_len_r;
   logic [DATA_W-1:0] cell_r[NUM_CLASSES];
 
   assign info = info_r;
@@ -319,10 +323,12 @@ module gtm_spill_unpack
 
   // A blind record is cut at a maximum record and delivered with the maximum
   // length, which keeps its charge. The lanes after the cut are skipped.
+  localparam int CAP_LANES = (MAX_FRAME_BYTES + 7) / 8;
+
   logic [REC_LANES_W-1:0] cap_left;  // payload lanes left before a maximum record
   logic                   cap_hit;
 
-  assign cap_left = REC_LANES_W'((MAX_FRAME_BYTES + 7) / 8) - REC_LANES_W'(len_r[cls][LEN_W-1:3]);
+  assign cap_left = REC_LANES_W'(CAP_LANES) - REC_LANES_W'(len_r[cls][LEN_W-1:3]);
   assign cap_hit  = blind_r[cls] && (take_lanes != '0) && (REC_LANES_W'(take_lanes) == cap_left);
 
   always_comb begin
@@ -374,10 +380,43 @@ module gtm_spill_unpack
     end
   end
 
+  // CANDIDATE HEADERS
+  // A header in a bad block whose record reaches the end of its block is
+  // read as a record delimited by the starts, with its length kept beside it.
+  // Where the record ends at a known start with exactly the header's lanes,
+  // the frame takes the header's length. A cut never does.
+  logic [REC_LANES_W-1:0] cand_pay;
+  logic [REC_LANES_W-1:0] cand_left;  // header's payload lanes not yet taken
+  logic                   cand_load;
+  logic                   body_stop;  // the step takes the burst's last lane
+  logic                   end_known;  // the step ends the record at a known start
+  logic                   cand_match;
+  logic                   cap_wait;
+
+  assign cand_pay = REC_LANES_W'((cand_len_r[cls] + LEN_W'(7)) >> 3);
+  assign cand_left = cand_pay - REC_LANES_W'(len_r[cls][LEN_W-1:3]);
+  assign cand_load = take_blind && rec_good && lane_cand[cur_lane];
+  assign body_stop = (body_lane + (LANE_W + 1)'(take_lanes) == info.stop);
+  assign end_known = !cut_blind && (body_lane + (LANE_W + 1)'(take_lanes) == body_end)
+                     && (body_end_found || info.at_commit);
+  assign cand_match = cand_r[cls] && end_known && (cand_left == REC_LANES_W'(take_lanes));
+
+  // A maximum candidate capped at the end of a burst ends at a known start
+  // only if the next burst of the class starts with one, so its full last
+  // cell is held like that of any record whose end the next burst decides.
+  // The cap lane comes from registers, which keeps the test off the path
+  // through the lanes taken.
+  logic cap_at_stop;
+
+  assign cap_at_stop = ((REC_LANES_W + 1)'(lane_r) + (REC_LANES_W + 1)'(cap_left)
+                        == (REC_LANES_W + 1)'(info.stop));
+  assign cap_wait = cap_hit && cand_r[cls] && (cand_pay == REC_LANES_W'(CAP_LANES)) && cap_at_stop
+                    && !info.at_commit;
+
   always_comb begin
     if (blind_eff) begin
       eof = (((body_lane + (LANE_W + 1)'(take_lanes) == body_end)
-              && (body_end_found || info.at_commit)) || cap_hit)
+              && (body_end_found || info.at_commit)) || (cap_hit && !cap_wait))
             && !lost_r[cls] && (fill_end != 4'd0);
     end else begin
       eof = (take_lanes != '0) && (rem_eff == REC_LANES_W'(take_lanes));
@@ -387,16 +426,22 @@ module gtm_spill_unpack
   // A blind record whose cell fills exactly at the end of a burst may end
   // right there, which only the next burst of the class can tell. That cell is
   // kept back and sent, with or without eof, before the next burst is parsed.
+  // No lane is taken in the step that sends a held cell where the record ends
+  // there, so the candidate test of that step compares the lanes already
+  // taken.
   logic held_emit;
   logic held_eof;
+  logic held_cap;  // held cell ends a maximum record
+  logic cap_end;
   logic defer;
 
   assign held_emit = held_r[cls] && !lost_r[cls];
-  assign held_eof = held_emit && (at_start || (bad_r && !map_valid_r));
-  assign defer     = blind_eff && !eof && cell_fills
-                     && (body_lane + (LANE_W + 1)'(take_lanes) == info.stop);
-  assign emit = held_emit || (!defer && (eof || ((take_lanes != '0) && cell_fills)));
-  assign step = active_r && (!emit || out_ready);
+  assign held_cap  = held_emit && (cap_left == '0);
+  assign held_eof  = held_emit && (at_start || (bad_r && !map_valid_r) || held_cap);
+  assign cap_end   = cap_hit || held_cap;
+  assign defer     = blind_eff && !eof && cell_fills && body_stop;
+  assign emit      = held_emit || (!defer && (eof || ((take_lanes != '0) && cell_fills)));
+  assign step      = active_r && (!emit || out_ready);
 
   always_comb begin
     skip_now = '0;
@@ -414,16 +459,27 @@ module gtm_spill_unpack
   assign burst_done = step && (lane_nxt == info.stop);
 
   // Cell to writer 1
-  gtm_beat_t out_beat;
+  gtm_beat_t                out_beat;
+  logic      [NBYTES_W-1:0] blind_nbytes;  // last cell of a delimited record
+
+  always_comb begin
+    if (cand_match) begin
+      blind_nbytes = NBYTES_W'(cand_len_r[cls] - LEN_W'(1));
+    end else if (cap_end) begin
+      blind_nbytes = NBYTES_W'((MAX_FRAME_BYTES - 1) % BEAT_BYTES);
+    end else if (held_emit) begin
+      blind_nbytes = '1;
+    end else begin
+      blind_nbytes = NBYTES_W'({fill_end, 3'b000} - 7'd1);
+    end
+  end
 
   always_comb begin
     out_beat = '0;
     out_beat.sof = take_hdr || take_blind || sof_r[cls];
     out_beat.eof = eof;
     out_beat.cls = cls;
-    out_beat.nbytes = blind_eff ? (cap_hit ? NBYTES_W'((MAX_FRAME_BYTES - 1) % BEAT_BYTES)
-                                           : NBYTES_W'({fill_end, 3'b000} - 7'd1))
-                                : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
+    out_beat.nbytes = blind_eff ? blind_nbytes : (eof ? NBYTES_W'(left_eff - LEN_W'(1)) : '1);
     out_beat.err = eof && (err_eff || bad_r);
     out_beat.data = cell_new;
     if (!eof) begin
@@ -432,7 +488,7 @@ module gtm_spill_unpack
     if (held_emit) begin
       out_beat.sof    = sof_r[cls];
       out_beat.eof    = held_eof;
-      out_beat.nbytes = '1;
+      out_beat.nbytes = held_eof ? blind_nbytes : '1;
       out_beat.err    = held_eof;
       out_beat.data   = cell_r[cls];
     end
@@ -460,6 +516,8 @@ module gtm_spill_unpack
       lost_r      <= '0;
       blind_r     <= '0;
       held_r      <= '0;
+      cand_r      <= '0;
+      cand_len_r  <= '0;
     end else begin
       if (o_load) begin
         loading_r <= 1'b1;
@@ -496,6 +554,7 @@ module gtm_spill_unpack
           sof_r[cls]  <= 1'b0;
           if (held_eof) begin
             blind_r[cls] <= 1'b0;
+            cand_r[cls]  <= 1'b0;
           end
         end else if (lost_r[cls]) begin
           if (lane_start_found || info.at_commit) begin
@@ -509,6 +568,13 @@ module gtm_spill_unpack
           if (take_hdr || take_blind) begin
             sof_r[cls] <= 1'b1;
             len_r[cls] <= take_hdr ? rec_len : '0;
+          end
+          if (take_blind) begin
+            cand_r[cls]     <= cand_load;
+            cand_len_r[cls] <= rec_len;
+          end
+          if (eof) begin
+            cand_r[cls] <= 1'b0;
           end
           if (blind_eff) begin
             len_r[cls] <= (take_blind ? '0 : len_r[cls]) + LEN_W'({take_lanes, 3'b000});
@@ -579,14 +645,24 @@ module gtm_spill_unpack
   assign o_skip_cls   = cls;
   assign o_skip_lanes = skip_r + skip_now;
 
+  // Bytes of a delimited record by the lanes it has taken
+  logic [LEN_W-1:0] lane_bytes;
+
+  assign lane_bytes = len_r[cls] + LEN_W'({take_lanes, 3'b000});
+
   always_comb begin
     o_hbm_err = '0;
     o_hbm_err.valid = step && emit && out_beat.eof && out_beat.err;
     o_hbm_err.cls = cls;
-    o_hbm_err.bytes = take_hdr ? rec_len
-                               : (blind_eff ? len_r[cls] + LEN_W'({take_lanes, 3'b000}) : len_r[cls]);
-    if (cap_hit) begin
-      o_hbm_err.bytes = LEN_W'(MAX_FRAME_BYTES);
+    o_hbm_err.bytes = take_hdr ? rec_len : len_r[cls];
+    if (blind_eff) begin
+      if (cand_match) begin
+        o_hbm_err.bytes = cand_len_r[cls];
+      end else if (cap_end) begin
+        o_hbm_err.bytes = LEN_W'(MAX_FRAME_BYTES);
+      end else begin
+        o_hbm_err.bytes = lane_bytes;
+      end
     end
   end
 
@@ -685,6 +761,31 @@ module gtm_spill_unpack
     o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
       o_cell
   ));
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cand_check
+    a_cand_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_r[c] |-> blind_r[c])
+    else $error("gtm_spill_unpack: class %0d header length kept with no delimited record open", c);
+  end
+
+  a_cand_not_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (lane_fits & lane_cand) == '0)
+  else $error("gtm_spill_unpack: a lane both fits and waits for a later start");
+
+  a_cand_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hbm_err.valid && blind_eff && (o_hbm_err.bytes != lane_bytes)
+    && (o_hbm_err.bytes != LEN_W'(MAX_FRAME_BYTES))
+    |-> cand_r[cls] && (held_emit ? at_start : end_known)
+        && (((o_hbm_err.bytes + LEN_W'(7)) >> 3) == (lane_bytes >> 3)))
+  else $error("gtm_spill_unpack: header length used away from a known start or with other lanes");
+
+  a_cand_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hbm_err.valid && (cut_blind || (held_emit && bad_r && !map_valid_r))
+    |-> (o_hbm_err.bytes == lane_bytes) || cap_end)
+  else $error("gtm_spill_unpack: record cut short delivered with its header's length");
 `endif
 
 endmodule

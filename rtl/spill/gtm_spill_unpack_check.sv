@@ -17,6 +17,7 @@ module gtm_spill_unpack_check
     output logic [LANES-1:0] o_lane_good,
     output logic [LANES-1:0][REC_LANES_W-1:0] o_lane_pay,  // payload lanes of the record
     output logic [LANES-1:0] o_lane_fits,
+    output logic [LANES-1:0] o_lane_cand,  // fit decided by a later burst of the class
     output logic [LANES-1:0] o_lane_err,
 
     // FAILED WRITES
@@ -76,10 +77,14 @@ module gtm_spill_unpack_check
   // PER-LANE RECORD CHECKS
   // Every lane is checked as a record header when the burst starts, so a step
   // only selects its lane's results. The fit against the start map matters
-  // only in a bad block, whose starts are the map.
+  // only in a bad block, whose starts are the map. A record that reaches the
+  // end of the block with no known start after it in the burst, and no stop at
+  // the committed pointer, has its next known start in a later burst, so its
+  // lane is a candidate and never fits here.
   logic [LANES-1:0]                  new_good;
   logic [LANES-1:0][REC_LANES_W-1:0] new_pay;
   logic [LANES-1:0]                  new_fits;
+  logic [LANES-1:0]                  new_cand;
   logic [LANES-1:0]                  new_starts;
   logic [LANES-1:0]                  new_err;
   logic [LANES-1:0]                  after_found;  // a known start lies past lane i
@@ -118,6 +123,7 @@ module gtm_spill_unpack_check
     new_good = '0;
     new_pay  = '0;
     new_fits = '0;
+    new_cand = '0;
     new_err  = '0;
     for (int i = 1; i < LANES; i++) begin
       gtm_spill_rec_hdr_t hdr;
@@ -133,7 +139,7 @@ module gtm_spill_unpack_check
       end else if (new_info.at_commit) begin
         new_fits[i] = (rec_end == (REC_LANES_W + 1)'(new_info.stop));
       end else begin
-        new_fits[i] = (rec_end >= (REC_LANES_W + 1)'(LANES));
+        new_cand[i] = (rec_end >= (REC_LANES_W + 1)'(LANES));
       end
     end
   end
@@ -143,6 +149,7 @@ module gtm_spill_unpack_check
       o_lane_good <= new_good;
       o_lane_pay  <= new_pay;
       o_lane_fits <= new_fits;
+      o_lane_cand <= new_cand;
       o_lane_err  <= new_err;
     end
   end

@@ -1477,6 +1477,7 @@ module tb_spill;
   `include "tb_spill_tests_stage.svh"
   `include "tb_spill_tests_wr.svh"
   `include "tb_spill_tests_unpack.svh"
+  `include "tb_spill_tests_cand.svh"
 
   // TEST DISPATCH
   // Every test runs in its own process, as in the top bench, so Verilator
@@ -1547,6 +1548,19 @@ module tb_spill;
   `SPILL_TEST({"blind_max_record"},                 test_blind_max_record())
   `SPILL_TEST({"rd_err_chasing"},                   test_rd_err_chasing(1'b0))
   `SPILL_TEST({"rd_err_chasing_garbage"},           test_rd_err_chasing(1'b1))
+  `SPILL_TEST({"cand_commit_end"},                  test_cand_read_end(2, 1'b0))
+  `SPILL_TEST({"cand_boundary_end"},                test_cand_read_end(2, 1'b1))
+  `SPILL_TEST({"cand_segment_end"},                 test_cand_segment_end())
+  `SPILL_TEST({"cand_held_cell"},                   test_cand_held(1'b0, 1'b0))
+  `SPILL_TEST({"cand_held_cell_bad"},               test_cand_held(1'b1, 1'b0))
+  `SPILL_TEST({"cand_held_stale"},                  test_cand_held(1'b0, 1'b1))
+  `SPILL_TEST({"cand_stale_lane31"},                test_cand_stale_lane31())
+  `SPILL_TEST({"cand_max_9212_cut"},                test_cand_max(9212, 1'b1))
+  `SPILL_TEST({"cand_max_9210_cut"},                test_cand_max(9210, 1'b1))
+  `SPILL_TEST({"cand_max_9210_held"},               test_cand_max(9210, 1'b0))
+  `SPILL_TEST({"cand_cut_unknown"},                 test_cand_cut_unknown())
+  `SPILL_TEST({"cand_end_at_cand"},                 test_cand_end_at_cand(1'b0))
+  `SPILL_TEST({"cand_end_at_cand_stale"},           test_cand_end_at_cand(1'b1))
 
 `undef SPILL_TEST
 
