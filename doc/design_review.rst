@@ -11,9 +11,11 @@ the review of the raised spill entry level and the join after the last
 writer-1 append added HR1 to HR3. The review of the pool B claims and the
 register limits added SP1 to SP4 next to L1 to L3, which were found by
 reasoning. The review of the rule that a block recorded as a failed write
-gives no record starts added FW1 to FW7. Each row gives the failing case,
-its severity, the
-fix or the reason for none, and the test or run that covers it. A test named
+gives no record starts added FW1 to FW7, and the review of the rule that a
+bad block's header whose record runs past the block is checked against the
+next known start in a later burst added SH1 to SH3. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or
+run that covers it. A test named
 here is in ``dv/tests/top_tests.txt``, ``dv/tests/long_tests.txt`` or a unit
 bench's ``tests.txt``.
 
@@ -676,3 +678,35 @@ bench's ``tests.txt``.
        starts are always used, and the two-block sentence names a second
        block with a read error, a failed header or a failed-write record
      - Spill bench ``stale_successor``
+   * - SH1
+     - A record delimited by the starts whose read stops at the end of its
+       block, at the committed pointer or at a hand-over's epoch boundary,
+       would wait for a burst that is never read before the join, so the
+       class would never join and its charge would stay held
+     - high
+     - No change to the RTL: the read carries ``at_commit`` when the position
+       after it equals the read limit (the committed pointer or the live
+       epoch boundary), which for a read to the block's end is lane 1 of the
+       next block. The rule now names the epoch boundary and the block's end
+     - Spill bench ``cand_commit_end``, ``cand_boundary_end``,
+       ``cand_segment_end``, ``stale_hdr_ring_end``
+   * - SH2
+     - A stale header whose length ends exactly at its block's end would
+       still fit, so the record was cut there and the next lane, which holds
+       payload, was parsed as a header in a good block
+     - medium
+     - A length that reaches the end of its block is decided by the next
+       burst, like one that runs past it
+     - Spill bench ``cand_stale_lane31`` (a well-formed header forged at the
+       next block's lane 1), ``stale_hdr_burst_end``
+   * - SH3
+     - A record cut at a bad block of unknown starts after exactly 1,153
+       lanes had two lengths in the rule (9,216 and 9,212 bytes), and a
+       candidate of 1,152 payload lanes capped at a burst end could not tell
+       a cut from an end at the next known start
+     - low
+     - The cut gives 9,212 bytes. The capped candidate's full last cell is
+       held until the class's next burst, like any cell whose end that burst
+       decides
+     - Spill bench ``cand_max_9212_cut``, ``cand_max_9210_cut``,
+       ``cand_max_9210_held``, ``stale_hdr_max``

@@ -372,6 +372,31 @@ Tests in make test-top
        frame must leave with ``tuser`` set and count once in
        ``HBM_ERR_FRAMES``, and every frame must be delivered byte-exact
      - A record header in a bad block flags its frame
+   * - ``deep_stale_hdr_longer``, ``deep_stale_hdr_longer_seed2``,
+       ``deep_stale_hdr_shorter``, ``deep_stale_hdr_shorter_seed2``
+     - A class at reset values paused on local TX takes eight 4,096-byte
+       frames that stay in pool B, then three frames whose first to spill is
+       the ring's first record (block 0, lane 1), then 20 more of 60 to 9,212
+       bytes, and is released. The block is reset for 16 to 25 cycles with HBM
+       kept. The class is paused again and takes eight 4,096-byte frames, three
+       of a new length and 60 of 60 to 1,500 bytes. The first write after the
+       reset, the class's block 0, is answered ``SLVERR`` or ``DECERR`` and
+       leaves the old block 0, whose lane 1 holds a well-formed header of the
+       same class with the old length (7,603 against 2,690 bytes, and 319
+       against 7,239, in the base tests, drawn from the seed otherwise). Read
+       data and write responses take 100 to 500 ns with 20% backpressure. The
+       record at block 0 lane 1 must leave with ``tuser`` set and its new
+       length rounded up to 8, every other frame once, in order and clean,
+       ``HBM_ERR_FRAMES`` 1, ``HBM_LOST_FRAMES`` 0 and the block idle
+     - A stale header in a failed-write block whose record runs into later
+       blocks
+   * - ``deep_slverr_hdr_exact``
+     - A block read with ``SLVERR`` and intact data holds a record header
+       whose record ends at the first field of a later good block. That frame
+       must leave with ``tuser`` set, its exact length and its own bytes, and
+       every other frame once, in order and clean
+     - A header in a bad block that ends at the next known start keeps its
+       length
    * - ``deep_pad_zero``
      - Spilled 61-byte frames whose last receive beat holds 0xA5 past
        ``tkeep``. The ring in HBM is walked block by block, and every block

@@ -24,7 +24,7 @@
     repeat (blocks) push_frame(0, 240);
   endtask
 
-  task automatic expect_start(input int index, input int block, input int lane);
+  task automatic expect_start_at(input int index, input int block, input int lane);
     int start;
     start = frames[pack_ids[0][index]].rec_start;
     if (start / RECORD_LANES != block || block_lane(start) != lane) begin
@@ -151,14 +151,14 @@
     end
     wait_for_flush();
     check_block_headers(0);
-    expect_start(base, base, 1);
-    expect_start(base + 1, base, 25);
+    expect_start_at(base, base, 1);
+    expect_start_at(base + 1, base, 25);
     if (first_lane(start_map(0, base + 1)) != 0) begin
       fail("block after R's header holds a record start");
     end
     if (boundary) begin
       first_new = base + 2;
-      expect_start(first_new, base + 2, 1);
+      expect_start_at(first_new, base + 2, 1);
       if (entries[0] != 2 || pack_ids[0].size() != base + 14) begin
         fail($sformatf("%0d entries and %0d packed frames, not the layout of this case", entries[0],
                        pack_ids[0].size()));
@@ -209,8 +209,8 @@
     wait_sent();
     wait_for_flush();
     check_block_headers(0);
-    expect_start(3, 2, 22);
-    expect_start(4, 4, 1);
+    expect_start_at(3, 2, 22);
+    expect_start_at(4, 4, 1);
     if (stale) begin
       poke_lane(2, 22, record_header(0, 1000));
     end
@@ -269,9 +269,9 @@
     repeat (12) push_frame(0, random_len(60, 600));
     wait_sent();
     wait_for_flush();
-    expect_start(2, 2, 1);
-    expect_start(3, 2, 20);
-    expect_start(4, 6, 22);
+    expect_start_at(2, 2, 1);
+    expect_start_at(3, 2, 20);
+    expect_start_at(4, 6, 22);
     for (int b = 3; b <= 5; b++) begin
       if (first_lane(start_map(0, b)) != 0) begin
         fail($sformatf("block %0d holds a record start", b));
@@ -320,9 +320,9 @@
     wait_sent();
     wait_for_flush();
     check_block_headers(0);
-    expect_start(3, 2, 26);
-    expect_start(4, 40, 1);
-    expect_start(5, 42, 15);
+    expect_start_at(3, 2, 26);
+    expect_start_at(4, 40, 1);
+    expect_start_at(5, 42, 15);
     bad = {2};
     if (next_bad) begin
       bad.push_back(40);
@@ -367,9 +367,9 @@
     wait_sent();
     wait_for_flush();
     check_block_headers(0);
-    expect_start(3, 2, 20);
-    expect_start(4, 4, 22);
-    expect_start(5, 6, 11);
+    expect_start_at(3, 2, 20);
+    expect_start_at(4, 4, 22);
+    expect_start_at(5, 6, 11);
     cut_len[pack_ids[0][3]] = 336;
     cut_charge[0] = 8 * 21;
     release_with_errors({2, 4, 5});
@@ -406,9 +406,9 @@
     wait_sent();
     wait_for_flush();
     check_block_headers(0);
-    expect_start(3, 2, 25);
-    expect_start(4, 4, 10);
-    expect_start(5, 5, 11);
+    expect_start_at(3, 2, 25);
+    expect_start_at(4, 4, 10);
+    expect_start_at(5, 5, 11);
     if (first_lane(start_map(0, 3)) != 0) begin
       fail("block 3 holds a record start");
     end
@@ -439,8 +439,8 @@
     push_frame(0, 290);
     wait_sent();
     wait_for_flush();
-    expect_start(254, 254, 1);
-    expect_start(255, 254, 25);
+    expect_start_at(254, 254, 1);
+    expect_start_at(255, 254, 25);
     if (pack_lanes[0] != SEG_BLOCKS * RECORD_LANES) begin
       fail($sformatf("ring ends at stream lane %0d, the segment's end is %0d", pack_lanes[0],
                      SEG_BLOCKS * RECORD_LANES));
