@@ -364,6 +364,14 @@ class gtm_model;
         break;
       end
     end
+    // A flagged frame's header can lie in a bad block and name a frame by a
+    // stale or mixed header, so it counts as naming none
+    if (!found && f.err && hbm_err_loose) begin
+      hbm_err_undecoded++;
+      tx_data[port]++;
+      tx_bytes[port] += f.len();
+      return;
+    end
     if (!found) begin
       tb_error($sformatf("port %0d: frame seq %0d not expected (duplicate or never sent)", port,
                          seq));

@@ -182,6 +182,35 @@ package gtm_tb_pkg;
     f.data.push_back(value[7:0]);
   endfunction
 
+  // LANE TAGS
+  // With lane_tags set, every 8-byte lane of a data frame from lane 4 on (past
+  // the testbench header) names its frame and its own offset, so a frame read
+  // back from HBM shows which frames' lanes it holds.
+  localparam int LANE_TAG_FIRST = 4;
+  localparam logic [7:0] LANE_TAG_MARK = 8'hA7;
+
+  bit          lane_tags = 1'b0;
+  int unsigned lane_tag_run = 0;  // changed at each reset of a test, so older lanes show
+
+  function automatic logic [63:0] lane_tag(int unsigned run, int unsigned seq, int lane);
+    logic [63:0] tag;
+    tag[7:0]   = LANE_TAG_MARK;
+    tag[15:8]  = 8'(run);
+    tag[39:16] = 24'(seq);
+    tag[55:40] = 16'(lane);
+    tag[63:56] = tag[7:0] ^ tag[15:8] ^ tag[23:16] ^ tag[31:24] ^ tag[39:32] ^ tag[47:40]
+                 ^ tag[55:48] ^ 8'h5D;
+    return tag;
+  endfunction
+
+  function automatic bit lane_tag_decode(logic [63:0] value, output int unsigned run,
+                                         output int unsigned seq, output int lane);
+    run  = int'(value[15:8]);
+    seq  = int'(value[39:16]);
+    lane = int'(value[55:40]);
+    return value == lane_tag(run, seq, lane);
+  endfunction
+
   // DATA FRAMES
   // A data frame carries a testbench header after the EtherType: magic, direction,
   // priority, sequence and length, so every transmitted frame names its origin.
@@ -203,7 +232,12 @@ package gtm_tb_pkg;
     f.data.push_back(8'(prio));
     for (int i = 3; i >= 0; i--) f.data.push_back(seq[i*8+:8]);
     put16(f, 16'(len));
-    while (f.data.size() < len) f.data.push_back(8'(seq * 7 + f.data.size() * 13));
+    while (f.data.size() < len) begin
+      int          offset = f.data.size();
+      logic [63:0] tag = lane_tag(lane_tag_run, seq, offset / 8);
+      if (lane_tags && offset >= 8 * LANE_TAG_FIRST) f.data.push_back(tag[8*(offset%8)+:8]);
+      else f.data.push_back(8'(seq * 7 + offset * 13));
+    end
     while (f.data.size() > len) void'(f.data.pop_back());
     return f;
   endfunction

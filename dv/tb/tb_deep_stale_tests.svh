@@ -97,11 +97,14 @@
     u_span.flush();
     u_local.rx_q.delete();
     u_span.rx_q.delete();
+    u_local.u_sink.rcv_q.delete();
+    u_span.u_sink.rcv_q.delete();
     u_local.u_src.sent_q.delete();
     u_span.u_src.sent_q.delete();
     model.clear();
     cfg_defaults();
     model.stale_seq_limit = seq_next[DIR_S2L];
+    lane_watch_new_run();
     stale_flagged = 0;
     stale_flagged_named = 0;
     stale_flagged_cut = 0;
@@ -149,6 +152,7 @@
     u_hbm.set_latency(HBM_LATENCY_100NS, HBM_LATENCY_500NS);
     u_hbm.set_bresp_backpressure(20);
     stale_watch = 1'b1;
+    lane_watch_start(STALE_CLASS);
 
     // First run: the class fills its ring from segment 0 under a local pause
     u_local.send_pfc(8'(1 << STALE_CLASS), one_time(STALE_CLASS, 65535));
@@ -251,6 +255,7 @@
     end
     if (value[8:0] != 0) tb_error($sformatf("SPILL_MODE reads %03h after the drain", value[8:0]));
     print_hbm("deep wr err stale");
+    lane_watch_final();
     check_counters();
     check_idle();
   endtask

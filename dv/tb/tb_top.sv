@@ -267,7 +267,12 @@ module tb_top;
   // Observed frames go to the model every cycle
   always @(posedge clk) begin
     while (u_local.u_src.sent_q.size() > 0) model.rx_frame(PORT_LOCAL, u_local.u_src.sent_q.pop_front());
-    while (u_span.u_src.sent_q.size() > 0) model.rx_frame(PORT_SPAN, u_span.u_src.sent_q.pop_front());
+    while (u_span.u_src.sent_q.size() > 0) begin
+      gtm_frame f;
+      f = u_span.u_src.sent_q.pop_front();
+      model.rx_frame(PORT_SPAN, f);
+      lane_watch_sent(f);
+    end
     while (u_local.rx_q.size() > 0) model.tx_frame(PORT_LOCAL, u_local.rx_q.pop_front());
     while (u_span.rx_q.size() > 0) model.tx_frame(PORT_SPAN, u_span.rx_q.pop_front());
   end
@@ -286,6 +291,7 @@ module tb_top;
   int unsigned seq_next[2] = '{0, 0};
 
   `include "tb_tasks.svh"
+  `include "tb_lane_watch.svh"
   `include "tb_tests.svh"
 `ifndef GTM_NETLIST
   `include "tb_deep_tests.svh"
