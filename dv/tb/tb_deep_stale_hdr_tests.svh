@@ -237,6 +237,7 @@
     longint            count;
     bit                kept = 1'b1;
     deep_setup();
+    lane_watch_start(cls);
     u_hbm.set_latency(HBM_LATENCY_100NS, HBM_LATENCY_500NS);
     u_hbm.set_bresp_backpressure(20);
     $display("%s: class %0d, old first record %0d bytes, new %0d bytes, block 0 write answered %s, reset of %0d cycles",
@@ -295,6 +296,7 @@
                  sent[STALE_HDR_LEAD_FRAMES].seq);
       end
     stale_hdr_counts(cls, 1, 0, sent.size() - STALE_HDR_LEAD_FRAMES);
+    lane_watch_final();
     stale_hdr_idle();
   endtask
 
@@ -307,6 +309,7 @@
     int       end_lane;
     int       target = STALE_HDR_LEAD_FRAMES + 1;
     deep_setup();
+    lane_watch_start(cls);
     u_hbm.set_latency(HBM_LATENCY_100NS, HBM_LATENCY_500NS);
     u_hbm.set_bresp_backpressure(20);
     reg_write(REG_IRQ_ENABLE, 32'h3F);
@@ -335,6 +338,7 @@
     stale_hdr_compare(sent, target, target_len);
     if (u_hbm.block_rd_hits == 0) tb_error("block 10 was never read");
     stale_hdr_counts(cls, 0, u_hbm.block_rd_hits, sent.size() - STALE_HDR_LEAD_FRAMES);
+    lane_watch_final();
     stale_hdr_idle();
   endtask
 
