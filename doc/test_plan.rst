@@ -137,6 +137,16 @@ These run in every test.
      - After each drain, the port, admission and PFC counters are read over
        APB and compared with the model
      - Registers
+   * - Ring lanes of one class (failed-write and stale-header tests only)
+     - The lane watch (``tb_lane_watch.svh``) tags every 8-byte lane of the
+       class's frames with its run, frame and offset, and follows the class's
+       HBM writes and responses. A flagged frame must start at its own record,
+       hold no lane past it, and have its own length, a length of the same
+       lanes, 8 × its lanes (9,212 for 1,152) or a cut at lane 1 of a later
+       bad block. Each of its lanes is its own or, where a failed write carried
+       the lane, a value HBM held there before. A frame that never arrives must
+       have its record header in a failed-write block or between two of them
+     - Record starts of a bad block, failed writes
 
 Tests in make test-top
 ----------------------
@@ -345,7 +355,8 @@ Tests in make test-top
        20% backpressure on every channel. Every local TX frame is at most 144
        beats and 9,212 bytes (9,216 when flagged), a flagged frame that names
        one of ours is no longer than its own length rounded up to 8, and
-       clean frames match the model once and in order. ``HBM_ERR_FRAMES``
+       clean frames match the model once and in order, and the lane watch
+       judges every flagged and missing frame. ``HBM_ERR_FRAMES``
        equals the flagged frames, ``S2L_SPILL_FRAMES[2]`` less
        ``REFILL_FRAMES[2]`` equals the frames that never left,
        ``HBM_LOST_FRAMES`` is at least 1 when any is missing and at most
@@ -387,7 +398,8 @@ Tests in make test-top
        data and write responses take 100 to 500 ns with 20% backpressure. The
        record at block 0 lane 1 must leave with ``tuser`` set and its new
        length rounded up to 8, every other frame once, in order and clean,
-       ``HBM_ERR_FRAMES`` 1, ``HBM_LOST_FRAMES`` 0 and the block idle
+       ``HBM_ERR_FRAMES`` 1, ``HBM_LOST_FRAMES`` 0 and the block idle, and the
+       lane watch runs
      - A stale header in a failed-write block whose record runs into later
        blocks
    * - ``deep_slverr_hdr_exact``
