@@ -127,10 +127,10 @@ quoted as written.
 | No frame of a paused class starts later than 32 cycles after the PFC's `tlast` | no late start at 25, 50 and 100 Gb/s, with our own PFC frames inserted | `make test`, top `pause_react_*`, `r12_react_*` |
 | The same, with local TX taking a beat in about 10% of cycles (32 cycles counted at line rate, `doc/interface.rst`) | one frame per run, committed before its pause, started 61, 81 and 46 cycles after the PFC's `tlast`, 13.2, 25.2 and 11.1 cycles at line rate; none late at line rate | `make test`, top `deep_s2_guarantee_seed3`, `_seed11`, `_seed31` |
 | Timers within one quantum at every local rate | release within 3 cycles of the timer's end (pipeline included) at 25, 50 and 100 Gb/s; 40,963 cycles against 40,960 after a 100 to 25 Gb/s change | `make test`, top `pause_react_*`, `rate_drop` |
-| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero lossless drops (8,000 frames span to local, 4,000 local to span, once and in order); deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,739,248 (lossless and lossy mix, 1,844 lossy frames tail-dropped); longest XOFF received by the local switch 21,014 and 115,325 cycles, behind one 20,000- and one 65,535-quanta far-end pause | `make test-top-long` on 77571de, `lossless_100km`, `lossless_mix_100km` |
-| Lossless at 100 km with local pauses driving the deep buffer past XOFF, line rate each way, 500 ns reads, 20% backpressure | 3,000 frames each way once and in order, no drop; 8 XOFF rises on span TX; deep buffer peak 4,178,240 bytes against a shared pool of 1,000,000; 6,453,504 bytes to HBM in 25,209 bursts, all full | `make test-top-long` on 77571de, `line_rate_100km` |
-| Every class lossless and spilled at 100 km (R1) | all eight classes in spill mode under a refreshed local pause, then released; 1,000 frames span to local and 300 local to span once and in order; 1,398,784 bytes to HBM, every burst full | `make test-top-long` on 77571de, `deep_r1_eight_100km` |
-| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long` on 77571de, `r11_refresh_25`, `_50`, `_100` |
+| Lossless at 100 km, 100 Gb/s each way, random remote and local pauses | zero lossless drops (8,000 frames span to local, 4,000 local to span, once and in order); deep buffer peak 13,108,272 bytes against threshold plus headroom of 13,284,816 (all lossless) and 9,739,248 (lossless and lossy mix, 1,844 lossy frames tail-dropped); longest XOFF received by the local switch 21,014 and 115,325 cycles, behind one 20,000- and one 65,535-quanta far-end pause | `make test-top-long`, `lossless_100km`, `lossless_mix_100km` |
+| Lossless at 100 km with local pauses driving the deep buffer past XOFF, line rate each way, 500 ns reads, 20% backpressure | 3,000 frames each way once and in order, no drop; 8 XOFF rises on span TX; deep buffer peak 4,178,240 bytes against a shared pool of 1,000,000; 6,453,504 bytes to HBM in 25,209 bursts, all full | `make test-top-long`, `line_rate_100km` |
+| Every class lossless and spilled at 100 km (R1) | all eight classes in spill mode under a refreshed local pause, then released; 1,000 frames span to local and 300 local to span once and in order; 1,398,784 bytes to HBM, every burst full | `make test-top-long`, `deep_r1_eight_100km` |
+| Refresh during a 10 ms pause with jumbo frames in flight (R11) | no lapse of either partner's timer at 25, 50 and 100 Gb/s over a 4,000,000-cycle hold; longest XOFF received by the local switch 4,000,181, 4,000,357 and 4,000,481 cycles, behind 201 refreshed 65,535-quanta pauses; 16, 31 and 61 PFC frames sent on local TX | `make test-top-long`, `r11_refresh_25`, `_50`, `_100` |
 | Threshold against the span-length register | XOFF at 92,232 bytes at 120 km (90,784 from the formula) and 1,316,952 bytes at 100 km (1,315,784) | `make test`, top `span_km_sweep` |
 | Dynamic thresholds, alpha 1/4 and 1 sharing the pool | 42,336 and 81,648 bytes held, 40,000 and 78,832 predicted | `make test`, top `alpha_shares` |
 | Pool B reservations (R5, S2) at `RESERVE_CELLS` 317 | class-5 starts with refill reads outstanding and class 5 entering spill mode with pool B held by four spilling classes, never below zero; 150 of 150 frames of the released class in 10,000 cycles (the race tests fall short of their case, see the known issues) | `make test`, top `deep_r5_reserve`, `deep_r5_full`, `deep_s2_guarantee` |
@@ -148,7 +148,8 @@ quoted as written.
 | `SEG_COUNT` below the segments taken since reset refused (review N3) | with segments 0 to 11 written, writes of 11 and 12 refused with PSLVERR and the register left at 1,024, a write of 13 taken | `make test`, top `reg_seg_held` |
 | Read error on the block holding an epoch boundary (review H2, N4) | frames delivered flagged, none lost, the class leaves spill mode, with the boundary mid-block and at lane 1 | `make test`, spill `rd_err_boundary`, `rd_err_boundary_lane1` |
 | Many entries and exits, re-entry during a hand-over, join after the last older append | 25 entries and exits, 21 hand-overs and joins on four classes with order and exactly-once on every frame; 26 hand-overs, 24 within 8 cycles of an entry; 46 joins, each within 32 cycles of a writer-1 EOF of its class and none ahead of that frame's append; re-entry before the join in 4 of 4 rounds; nothing to HBM and the spill clock off in the 200,000 cycles after the last join | `make test`, top `handover_churn`, `handover_after_entry`, `handover_join_before_append`, spill `handover_reentry` |
-| Damaged HBM data: a record header that fails at a good block's `first` lane, a header in lane 31 of a block read with `SLVERR`, failed writes over a ring left in HBM by a run before a reset (review FW1 to FW7), record padding | the damaged record skipped in one run (`HBM_LOST_FRAMES` 1) and every other frame delivered once and in order, for a flipped check bit, a header of another class and lane 31; the lane 31 frame flagged and counted; with 471 and 513 failed writes, no frame over 9,212 bytes or 144 beats, none merged, none clean with wrong data, the block idle after; every padding byte zero | `make test`, top `deep_first_hdr_bad`, `_other`, `_lane31`, `deep_err_hdr_lane31`, `deep_wr_err_stale`, `_seed2`, `deep_pad_zero`; spill `first_hdr_*`, `hdr_lane31_slverr`, `stale_successor`, `cut_at_unknown`, `blind_max_record`, `wr_err_split_read`, `_range`, `null_padding` |
+| Damaged HBM data: a record header that fails at a good block's `first` lane, a header in lane 31 of a block read with `SLVERR`, failed writes over a ring left in HBM by a run before a reset (review FW1 to FW7), record padding | the damaged record skipped in one run (`HBM_LOST_FRAMES` 1) and every other frame delivered once and in order, for a flipped check bit, a header of another class and lane 31; the lane 31 frame flagged and counted; with 471 and 513 failed writes, no frame over 9,212 bytes or 144 beats, and every flagged frame within its own record and every missing frame's header in a bad block by the lane watch, the block idle after; every padding byte zero | `make test`, top `deep_first_hdr_bad`, `_other`, `_lane31`, `deep_err_hdr_lane31`, `deep_wr_err_stale`, `_seed2`, `deep_pad_zero`; spill `first_hdr_*`, `hdr_lane31_slverr`, `stale_successor`, `cut_at_unknown`, `blind_max_record`, `wr_err_split_read`, `_range`, `null_padding` |
+| A stale record header left by a run before a reset in a failed-write block, whose record runs into later blocks, and a header in a block read with `SLVERR` (review SH1 to SH3) | the record at block 0 lane 1 leaves flagged with its new length rounded up to 8 (2,696, 2,568, 7,240 and 5,744 bytes, under stale headers of 7,603, 5,038, 319 and 1,695 bytes), every other frame once, in order and clean, `HBM_ERR_FRAMES` 1, `HBM_LOST_FRAMES` 0; the header read with `SLVERR` ends at a later good block's first field and its frame keeps its 5,885 bytes; in the spill bench the same for a record ending at a burst end, at the committed pointer, at the epoch boundary and at a later bad block's map, cut at a bad block of unknown starts, and of 9,210 and 9,212 bytes | `make test`, top `deep_stale_hdr_longer`, `_seed2`, `deep_stale_hdr_shorter`, `_seed2`, `deep_slverr_hdr_exact`; spill `stale_hdr_*`, `slverr_hdr_*`, `cand_*` |
 | Round robin in four-state simulation (Icarus) | with every class eligible, 222 to 225 picks of each class in 2,000 cycles; with only classes 4 to 7 eligible, each of them picked and no other | `make test`, `unit-sched` `drr_rotation`, `drr_upper_paused`, `strict_priority` |
 | 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
@@ -164,6 +165,10 @@ quoted as written.
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth`, on 77571de |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
 | 400 MHz at the slow corner | met by the whole block in synthesis on 77571de, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
+
+The rows measured by `make test-top-long` ran on the RTL and testbench of
+431693e, whose RTL this revision keeps: all 15 long runs pass, in 13 minutes
+at five at a time on 8 cores.
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
 timed at the slow corner at 400 MHz on data pins with input and output delays
@@ -280,8 +285,11 @@ weakness found by probing or reasoning.
   run's bytes saturate at 16,383 (review row FW4). With about 15% of writes
   failing after a reset, `deep_wr_err_stale` and `_seed2` refill 12 of 345
   and 13 of 342 spilled frames of their class and skip the rest in two runs
-  each (`HBM_LOST_FRAMES` 2). No frame is merged or delivered clean with
-  wrong data.
+  each (`HBM_LOST_FRAMES` 2). In those runs the lane watch finds no frame
+  merged, none longer than its own record and none clean with wrong data. They
+  never reach a stale header whose record runs into later blocks, because the
+  range soon covers most of the ring, so that case is tested only by the
+  directed tests `deep_stale_hdr_*` and the spill bench.
 - No top-level test reaches a ring that ends exactly at a segment's end
   before its drops, the case in which the segment manager must free the spill
   clock while the segment waits for its successor lookup. `deep_seg_drop_idle`
@@ -357,12 +365,9 @@ weakness found by probing or reasoning.
   22.0 min of wall time and 149.6 min of CPU time on an 8-core machine (bench
   builds 62 min of CPU, formal 27, tests 26, planted faults 33). A 2-core
   machine has not been tried; by the CPU total it would need about 75 min.
-- Long runs (`make test-top-long`, all 15 pass in 15 minutes at five at a
-  time) ran on the RTL and testbench of 77571de, without the register floors,
-  pause-reaction checker and deep-path test changes of 43e4182 and the RTL
-  changes listed above up to c1e0f4f. The rates the link
-  partners print in those runs are averaged from first to last frame,
-  including pauses, so they are not data rates.
+- The rates the link partners print in the long runs (`make test-top-long`)
+  are averaged from first to last frame, including pauses, so they are not
+  data rates.
 - Some rules of the interface specification have no top-level test yet
   (listed in the test plan under "Not covered yet"), among them two XOFF
   changes merged into one PFC frame, `STRICT` or `DRR_QUANTUM` written in
