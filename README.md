@@ -290,6 +290,18 @@ weakness found by probing or reasoning.
   never reach a stale header whose record runs into later blocks, because the
   range soon covers most of the ring, so that case is tested only by the
   directed tests `deep_stale_hdr_*` and the spill bench.
+- A record delimited by the starts that is cut at 1,153 lanes in a good
+  block is followed by a lane that the unpacker checks as a record header,
+  where the deep path section says the lanes up to the next known start are
+  skipped. A payload lane that passes the header check would then be taken as
+  a record. Such a cut needs a record start missed in a good block, which the
+  block and record checks do not let happen, so no test builds it (found by
+  reasoning).
+- The spill bench sees a lost frame only when the next frame of its class
+  arrives clean, so its tests place a clean frame after every expected lost
+  run. The top bench's lane watch accepts a missing frame whose header lies
+  between two failed writes even where the failed-write range would not cover
+  its block.
 - No top-level test reaches a ring that ends exactly at a segment's end
   before its drops, the case in which the segment manager must free the spill
   clock while the segment waits for its successor lookup. `deep_seg_drop_idle`
