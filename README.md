@@ -164,61 +164,62 @@ quoted as written.
 | Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth`, on 77571de |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
-| 400 MHz at the slow corner | met by the whole block in synthesis on 77571de, worst setup slack +352.2 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
+| 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +286.0 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
 
 The rows measured by `make test-top-long` ran on the RTL and testbench of
 431693e, whose RTL this revision keeps: all 15 long runs pass, in 13 minutes
 at five at a time on 8 cores.
 
-Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`),
-timed at the slow corner at 400 MHz on data pins with input and output delays
-on every port, meets 400 MHz with +352.2 ps of worst setup slack, in
-`gtm_spill` (the unpacker's done class to the refill engine's late-read state,
-43 levels). It ran on the RTL of 77571de, and the known issues list the RTL
-changes after it. The top-level row holds the two quanta generators of
-`gtm_pfc`, which synthesis flattened into `gtm_top`. The block has 284 clock
-gates, 283 of them in the counter store, and no latch.
+Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`)
+on the RTL of 431693e, which this revision keeps, timed at the slow corner at
+400 MHz on data pins with input and output delays on every port, meets 400 MHz
+with +286.0 ps of worst setup slack, in `gtm_spill` (the refill engine's
+reservation count to the segment manager's free-list read, 49 levels). The
+top-level row holds the two quanta generators of `gtm_pfc`, which synthesis
+flattened into `gtm_top`. The block has 284 clock gates, 283 of them in the
+counter store, and no latch.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_adm_l2s` | 21,041 | 2,979 | 0 | 2,925.7 | +1,306.5 | 24 |
-| `u_adm_s2l` | 28,226 | 3,480 | 0 | 3,814.9 | +1,171.9 | 24 |
-| `u_pfc` | 35,832 | 5,918 | 0 | 4,926.6 | +1,326.1 | 24 |
-| `u_pool_a` | 141,202 | 20,386 | 66 | 121,983.3 | +768.9 | 32 |
-| `u_pool_b` | 150,317 | 21,676 | 66 | 123,377.2 | +411.7 | 39 |
-| `u_regs` | 28,991 | 4,806 | 3 | 4,978.4 | +673.2 | 26 |
-| `u_sched_local` | 48,647 | 8,650 | 0 | 6,746.4 | +1,258.9 | 25 |
-| `u_sched_span` | 48,647 | 8,650 | 0 | 6,746.4 | +1,258.9 | 25 |
-| `u_spill` | 270,924 | 42,825 | 28 | 62,839.7 | +352.2 | 43 |
+| `u_adm_l2s` | 21,542 | 2,979 | 0 | 2,999.1 | +1,356.9 | 23 |
+| `u_adm_s2l` | 28,199 | 3,480 | 0 | 3,817.7 | +982.8 | 30 |
+| `u_pfc` | 35,652 | 5,918 | 0 | 4,883.1 | +1,341.9 | 23 |
+| `u_pool_a` | 141,154 | 20,386 | 66 | 121,975.0 | +792.8 | 31 |
+| `u_pool_b` | 150,356 | 21,676 | 66 | 123,404.6 | +497.3 | 41 |
+| `u_regs` | 28,950 | 4,806 | 3 | 5,014.5 | +727.1 | 28 |
+| `u_sched_local` | 48,740 | 8,650 | 0 | 6,754.3 | +1,338.6 | 25 |
+| `u_sched_span` | 48,740 | 8,650 | 0 | 6,754.3 | +1,338.6 | 25 |
+| `u_spill` | 276,930 | 43,028 | 28 | 63,607.0 | +286.0 | 49 |
 | top level | 255 | 30 | 0 | 36.0 | | |
-| whole `gtm_top` | 774,082 | 119,400 | 163 | 338,374.6 | +352.2 | 43 |
+| whole `gtm_top` | 780,518 | 119,603 | 163 | 339,245.5 | +286.0 | 49 |
 
 The spill unit by submodule, from the same run. Each row counts the submodule
 with the FIFOs and RAM wrappers under it. The tracker, unpacker, write engine,
-packer and staging buffer hold 41,052 of the 42,825 flops. Inside the whole
+packer and staging buffer hold 41,255 of the 43,028 flops. Inside the whole
 block the spill ports carry no port budget.
 
 | Instance | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Levels |
 |---|---|---|---|---|---|---|
-| `u_unpack` | 71,954 | 9,274 | 0 | 9,104.2 | +692.8 | 38 |
-| `u_trk` | 58,255 | 11,860 | 8 | 20,701.9 | +456.8 | 38 |
-| `u_pack` | 48,779 | 6,709 | 8 | 8,124.8 | +698.2 | 39 |
-| `u_wr` | 36,504 | 6,855 | 0 | 5,082.3 | +391.2 | 41 |
-| `u_stage` | 33,223 | 6,354 | 4 | 15,690.1 | +451.4 | 46 |
-| `u_rd` | 14,030 | 1,239 | 0 | 1,810.2 | +352.2 | 43 |
-| `u_hand` | 4,024 | 40 | 0 | 444.8 | +1,667.3 | 16 |
-| `u_seg` | 1,847 | 279 | 8 | 1,620.0 | +379.0 | 48 |
-| top level | 2,308 | 215 | 0 | 261.3 | +572.5 | 43 |
-| whole `u_spill` | 270,924 | 42,825 | 28 | 62,839.7 | +352.2 | 43 |
+| `u_unpack` | 71,936 | 9,425 | 0 | 9,226.0 | +625.0 | 39 |
+| `u_trk` | 63,807 | 11,876 | 8 | 21,277.8 | +380.1 | 44 |
+| `u_pack` | 48,371 | 6,709 | 8 | 8,088.0 | +595.1 | 41 |
+| `u_wr` | 36,721 | 6,891 | 0 | 5,115.9 | +458.9 | 44 |
+| `u_stage` | 33,807 | 6,354 | 4 | 15,741.7 | +337.6 | 47 |
+| `u_rd` | 14,005 | 1,239 | 0 | 1,814.7 | +387.7 | 50 |
+| `u_hand` | 4,073 | 40 | 0 | 455.3 | +1,700.8 | 12 |
+| `u_seg` | 1,902 | 279 | 8 | 1,626.2 | +286.0 | 49 |
+| top level | 2,308 | 215 | 0 | 261.3 | +532.7 | 43 |
+| whole `u_spill` | 276,930 | 43,028 | 28 | 63,607.0 | +286.0 | 49 |
 
-`gtm_spill` of c1e0f4f, synthesized alone (`make synth SYN_TOP=gtm_spill
-SYNTH_HIERARCHICAL=1`) with input and output delays on its own ports, has
-275,683 cells, 42,877 flops and 28 macros, and meets 400 MHz at the slow
-corner with +27.6 ps. Its worst paths start at the port `i_pb_main_cells`,
-which carries a port delay here and none inside the whole block, and end in
-the refill engine and staging buffer. On paths inside the unit the tracker
-has +447.5 ps (`u_trk`), the unpacker +667.5 ps (`u_unpack`) and the write
-engine +486.2 ps (`u_wr`).
+`gtm_spill` synthesized alone (`make synth SYN_TOP=gtm_spill
+SYNTH_HIERARCHICAL=1`, RTL of c13bb57, which this revision keeps) with input
+and output delays on its own ports has 279,685 cells, 43,028 flops and 28
+macros, and meets 400 MHz at the slow corner with +27.6 ps. Its worst paths
+start at the port `i_pb_main_cells`, which carries a port delay here and none
+inside the whole block, and end in the refill engine. On paths inside the
+unit the unpacker has +622.4 ps (`u_unpack`), the tracker +525.2 ps
+(`u_trk`) and the write engine +143.4 ps (`u_wr`, from the unpacker's done
+class through the failed-write range retirement).
 
 Layout with `make pnr` (stock OpenROAD flow for ASAP7, corners WC and BC,
 400 MHz, port delays counted from the clock pin of a unit flop), on the RTL
@@ -347,7 +348,7 @@ weakness found by probing or reasoning.
   the 15% utilization and the macro straps of `syn/pdn.tcl`. Without them it
   stops before placement (no macro tiling at 40% utilization, power grid open
   on two narrow macros at 15%).
-- Area: the whole block is 774,082 cells beside 163 macros (`make synth`).
+- Area: the whole block is 780,518 cells beside 163 macros (`make synth`).
   The free-cell allocators (about 15,000 cells each, four of them) stay in
   flops, because each bank takes one allocation and two releases a cycle, and
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
@@ -362,6 +363,12 @@ weakness found by probing or reasoning.
   `gtm_sched_arb` and an assertion of `gtm_adm`. `gtm_regs` with the floors
   (RTL of 89f5083, the same as this revision's), synthesized alone (`make
   synth SYN_TOP=gtm_regs`), has 29,770 cells and +815.6 ps.
+- The path from the unpacker's done class through the failed-write
+  retirement into the write engine's range registers has 44 to 53 levels. It
+  keeps +458.9 ps in the synthesis above, but had +49.1 ps in a synthesis of
+  fc74d32 (the unpacker before its candidate headers) and +143.4 ps in the
+  spill unit alone, so its margin depends on the synthesis run. It has not
+  been laid out.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
   the 31 caught rows, 16 are caught by assertions inside the RTL rather than by
   a test's own check. Five more faults were written and their run did not end
