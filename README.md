@@ -162,7 +162,7 @@ quoted as written.
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
 | Line and branch coverage of `rtl/`, 90% each | 99.4% lines (2,896 of 2,914), 98.7% branches (1,176 of 1,192), 32 of 32 cover points hit, over 269 test runs of the Verilator benches, on c1e0f4f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
 | Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
-| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth`, on 77571de |
+| Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +286.0 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
 
@@ -353,16 +353,12 @@ weakness found by probing or reasoning.
   flops, because each bank takes one allocation and two releases a cycle, and
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
   they are read in the cycle they are addressed.
-- `make synth`, `make gate` and `make gate-top` of the whole block are of
-  the RTL of 77571de. The RTL of c1e0f4f, which this revision keeps, differs
-  from it in the two register floors of 43e4182 (`QUANTA_STEP`,
-  `DRR_QUANTUM`), in style edits of 43e4182 that leave the logic as it was
-  (same token streams, and Yosys equivalence of the five modules whose code
-  changed), and in the staging buffer, packer, write engine, tracker,
-  unpacker and segment manager of `gtm_spill`, the round-robin index of
-  `gtm_sched_arb` and an assertion of `gtm_adm`. `gtm_regs` with the floors
-  (RTL of 89f5083, the same as this revision's), synthesized alone (`make
-  synth SYN_TOP=gtm_regs`), has 29,770 cells and +815.6 ps.
+- `make gate-top` ran on the netlist of 77571de's RTL. The RTL of this
+  revision differs from it in the two register floors of 43e4182
+  (`QUANTA_STEP`, `DRR_QUANTUM`), in the staging buffer, packer, write
+  engine, tracker, unpacker and segment manager of `gtm_spill`, the
+  round-robin index of `gtm_sched_arb` and assertions. `make synth` and
+  `make gate` ran on the RTL of 431693e, which this revision keeps.
 - The path from the unpacker's done class through the failed-write
   retirement into the write engine's range registers has 44 to 53 levels. It
   keeps +458.9 ps in the synthesis above, but had +49.1 ps in a synthesis of
