@@ -111,8 +111,10 @@ flow) come with the build machine.
 ## Measured results
 
 Each figure names the make target and test that measured it, on the revision
-of this README unless the row says otherwise. The requirements' targets are
-quoted as written.
+of this README unless the row says otherwise. `make test` and `make coverage`
+ran on 646e13f, from which this revision differs only in this README and the
+planted-fault table's results. The requirements' targets are quoted as
+written.
 
 | Target | Measured | Source |
 |---|---|---|
@@ -160,8 +162,8 @@ quoted as written.
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.4% lines (2,896 of 2,914), 98.7% branches (1,176 of 1,192), 32 of 32 cover points hit, over 269 test runs of the Verilator benches, on c1e0f4f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
-| Planted faults | 31 of 31 rows run caught (15 by RTL assertions, 14 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on c1e0f4f | `make mutants` (in CI) |
+| Line and branch coverage of `rtl/`, 90% each | 99.5% lines (2,919 of 2,935), 98.8% branches (1,186 of 1,201), 32 of 32 cover points hit, over 298 test runs of the Verilator benches, on 646e13f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
+| Planted faults | 32 of 32 rows run caught (15 by RTL assertions, 15 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on 646e13f | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +286.0 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
@@ -366,8 +368,8 @@ weakness found by probing or reasoning.
   spill unit alone, so its margin depends on the synthesis run. It has not
   been laid out.
 - Planted faults: M07 is waived with a reason and no equivalence proof. Of
-  the 31 caught rows, 16 are caught by assertions inside the RTL rather than by
-  a test's own check. Five more faults were written and their run did not end
+  the 32 caught rows, 15 are caught by assertions inside the RTL and one by
+  the HBM slave's assertion rather than by a test's own check. Five more faults were written and their run did not end
   in time, so they are not in the table: the scheduler committing without the
   queued wire-time limit and the local scheduler's pause input tied low
   (against `deep_s2_guarantee_seed3` and `_seed11`), the guarantee taken from
@@ -376,10 +378,10 @@ weakness found by probing or reasoning.
   draining through (against `deep_sp2_paused`). No top test is therefore
   shown to fail with the claim rule of row M4 or the paused-class rule of row
   SP2 undone.
-- CI: `.ci/run` on a clean clone of c1e0f4f with an empty HOME passed in
-  22.0 min of wall time and 149.6 min of CPU time on an 8-core machine (bench
-  builds 62 min of CPU, formal 27, tests 26, planted faults 33). A 2-core
-  machine has not been tried; by the CPU total it would need about 75 min.
+- CI: `.ci/run` on a clean clone of 646e13f with an empty HOME passed in
+  21.2 min of wall time and 127.9 min of CPU time on an 8-core machine (bench
+  builds 49 min of CPU, formal 16, tests 19, planted faults 44). A 2-core
+  machine has not been tried; by the CPU total it would need about 64 min.
 - The rates the link partners print in the long runs (`make test-top-long`)
   are averaged from first to last frame, including pauses, so they are not
   data rates.
