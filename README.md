@@ -113,8 +113,8 @@ flow) come with the build machine.
 Each figure names the make target and test that measured it, on the revision
 of this README unless the row says otherwise. `make test` and `make coverage`
 ran on 646e13f, from which this revision differs only in this README and the
-planted-fault table's results. The requirements' targets are quoted as
-written.
+planted-fault table (its results and two moved line numbers). The
+requirements' targets are quoted as written.
 
 | Target | Measured | Source |
 |---|---|---|
