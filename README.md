@@ -165,12 +165,13 @@ requirements' targets are quoted as written.
 | Line and branch coverage of `rtl/`, 90% each | 99.5% lines (2,919 of 2,935), 98.8% branches (1,186 of 1,201), 32 of 32 cover points hit, over 298 test runs of the Verilator benches, on 646e13f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
 | Planted faults | 32 of 32 rows run caught (15 by RTL assertions, 15 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on 646e13f | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
-| Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth`, on 77571de (the Verilator step and the C++ build run by hand in two parts) |
+| Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (22 min for the Verilator build and `smoke`, 8.2 GB) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +286.0 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
 
 The rows measured by `make test-top-long` ran on the RTL and testbench of
 431693e, whose RTL this revision keeps: all 15 long runs pass, in 13 minutes
-at five at a time on 8 cores.
+at five at a time on 8 cores. `make gate` and `make gate-top` ran on the
+netlist of the synthesis below.
 
 Synthesis of the whole `gtm_top` with `SYNTH_HIERARCHICAL=1` (`make synth`)
 on the RTL of 431693e, which this revision keeps, timed at the slow corner at
@@ -355,12 +356,6 @@ weakness found by probing or reasoning.
   flops, because each bank takes one allocation and two releases a cycle, and
   the scheduler transmit FIFOs (about 46,000 cells each) stay in flops because
   they are read in the cycle they are addressed.
-- `make gate-top` ran on the netlist of 77571de's RTL. The RTL of this
-  revision differs from it in the two register floors of 43e4182
-  (`QUANTA_STEP`, `DRR_QUANTUM`), in the staging buffer, packer, write
-  engine, tracker, unpacker and segment manager of `gtm_spill`, the
-  round-robin index of `gtm_sched_arb` and assertions. `make synth` and
-  `make gate` ran on the RTL of 431693e, which this revision keeps.
 - The path from the unpacker's done class through the failed-write
   retirement into the write engine's range registers has 44 to 53 levels. It
   keeps +458.9 ps in the synthesis above, but had +49.1 ps in a synthesis of
