@@ -366,6 +366,24 @@ Tests in make test-top
        must leave a first-run block above another failed block
      - Record starts of a bad block, failed writes over a ring left by an
        earlier run
+   * - ``deep_wr_err_stale_chase``, ``deep_wr_err_stale_chase_seed2``
+     - As ``deep_wr_err_stale``, but every frame is 31 × m − 1 lanes long, so
+       its record fills exactly m blocks and every record of both runs starts
+       at lane 1 of a block. The first run takes 3,500 frames of 2 to 4
+       blocks. After the reset the class takes 6,000 frames of 1 to 4 blocks
+       at about 50% load, and local TX is paused only for 2,000 quanta every
+       8,000 to 12,000 cycles, so the class spills briefly and its refill
+       reads follow the writes closely. 4% of writes fail with ``SLVERR`` or
+       ``DECERR`` and leave memory as it was. The failed-write list fills far
+       less often than in ``deep_wr_err_stale``, and a new record header in a
+       failed block often lies over an old well-formed header of the class
+       with another length that runs past the block. The lane watch judges
+       every flagged and missing frame, the counters and interrupts are
+       checked as in ``deep_wr_err_stale``, and at least one flagged frame
+       must have its record header over such a stale header of other lanes
+       than its own (HBM read back after the run)
+     - A stale header in a failed-write block whose record runs into later
+       blocks, with refill chasing the writes
    * - ``deep_first_hdr_bad``, ``deep_first_hdr_other``,
        ``deep_first_hdr_lane31``
      - Class 4 paused on local TX, 180 frames of 60 to 9,212 bytes spilled

@@ -73,6 +73,8 @@
   longint       lane_old_lanes = 0;
   longint       lane_copies = 0;      // tagged lanes written again past a block's records
   longint       lane_bad_frames = 0;
+  longint       lane_stale_over = 0;        // flagged frames over a stale header that runs past its block
+  longint       lane_stale_over_other = 0;  // of them, with a stale length of other lanes
   int           lane_cases = 0;
 
   task automatic lane_watch_start(int cls);
@@ -110,6 +112,8 @@
     lane_old_lanes = 0;
     lane_copies = 0;
     lane_bad_frames = 0;
+    lane_stale_over = 0;
+    lane_stale_over_other = 0;
   endfunction
 
   // Frames still pending at the end never arrived
@@ -406,6 +410,30 @@
     endcase
   endfunction
 
+  // A flagged frame whose record header lies in a failed-write block that
+  // still holds a good header of the class there, of another frame and
+  // running past the block. A block whose last record runs past it is not
+  // written again in the run, so HBM holds now what the refill read found.
+  function automatic void lane_stale_note(int unsigned seq);
+    gtm_frame    own = lane_frames[seq];
+    longint      ring;
+    int          block;
+    int          lane;
+    int          len;
+    logic [63:0] held;
+    if (!lane_base.exists(seq) || lane_base[seq] < 1) return;
+    ring = lane_base[seq] - 1;
+    block = int'(ring / RING_LANES);
+    lane = int'(ring % RING_LANES) + 1;
+    if (!lane_block_failed.exists(block) || !lane_addr_of.exists(block)) return;
+    held = u_hbm.peek_lane(lane_addr_of[block], lane);
+    len = int'(held[13:0]);
+    if (held == lane_record_header(own) || !u_hbm.record_header_ok(held, lane_watch_class)) return;
+    if (lane + (len + 7) / 8 <= RING_LANES) return;
+    lane_stale_over++;
+    if ((len + 7) / 8 != (own.len() + 7) / 8) lane_stale_over_other++;
+  endfunction
+
   // FRAMES AT LOCAL TX
   function automatic bit lane_tagged(gtm_frame got);
     for (int k = LANE_TAG_FIRST; 8 * k + 8 <= got.len(); k++) begin
@@ -496,6 +524,7 @@
           next = i + 1;
           lane_resolved++;
           lane_count_kind(kind);
+          lane_stale_note(skipped[i]);
           lane_count_old(lane_unknown[u], skipped[i]);
           lane_show("frame", lane_unknown[u], skipped[i], {lane_kind_name(kind), ", named by its place"});
         end
@@ -554,6 +583,7 @@
     lane_arrived(seq);
     broken = lane_judge(got, seq, kind);
     lane_count_kind(kind);
+    lane_stale_note(seq);
     lane_count_old(got, seq);
     if (broken != "") lane_case(got, seq, 1'b1, broken);
     else lane_show("frame", got, seq, lane_kind_name(kind));
