@@ -316,8 +316,8 @@
 
     // Records of 1 to 4 blocks at about 50% load, with local pauses of 2,000
     // quanta that push the class into spill mode. The ring then drains with
-    // refill reads close behind the writes, and the failed-write list seldom
-    // fills.
+    // refill reads close behind the writes, and the failed-write list fills
+    // far less often than under a long pause.
     stale_second_run(fail_percent, decerr_percent, flush_cycles);
     fork
       begin
