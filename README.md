@@ -112,8 +112,8 @@ flow) come with the build machine.
 
 Each figure names the make target and test that measured it, on the revision
 of this README unless the row says otherwise. `make test` and `make coverage`
-ran on 646e13f, from which this revision differs only in this README and the
-planted-fault table (its results and two moved line numbers). The
+ran on 0f76d8a, from which this revision differs only in this README and the
+planted-fault table. The
 requirements' targets are quoted as written.
 
 | Target | Measured | Source |
@@ -152,6 +152,7 @@ requirements' targets are quoted as written.
 | Many entries and exits, re-entry during a hand-over, join after the last older append | 25 entries and exits, 21 hand-overs and joins on four classes with order and exactly-once on every frame; 26 hand-overs, 24 within 8 cycles of an entry; 46 joins, each within 32 cycles of a writer-1 EOF of its class and none ahead of that frame's append; re-entry before the join in 4 of 4 rounds; nothing to HBM and the spill clock off in the 200,000 cycles after the last join | `make test`, top `handover_churn`, `handover_after_entry`, `handover_join_before_append`, spill `handover_reentry` |
 | Damaged HBM data: a record header that fails at a good block's `first` lane, a header in lane 31 of a block read with `SLVERR`, failed writes over a ring left in HBM by a run before a reset (review FW1 to FW7), record padding | the damaged record skipped in one run (`HBM_LOST_FRAMES` 1) and every other frame delivered once and in order, for a flipped check bit, a header of another class and lane 31; the lane 31 frame flagged and counted; with 471 and 513 failed writes, no frame over 9,212 bytes or 144 beats, and every flagged frame within its own record and every missing frame's header in a bad block by the lane watch, the block idle after; every padding byte zero | `make test`, top `deep_first_hdr_bad`, `_other`, `_lane31`, `deep_err_hdr_lane31`, `deep_wr_err_stale`, `_seed2`, `deep_pad_zero`; spill `first_hdr_*`, `hdr_lane31_slverr`, `stale_successor`, `cut_at_unknown`, `blind_max_record`, `wr_err_split_read`, `_range`, `null_padding` |
 | A stale record header left by a run before a reset in a failed-write block, whose record runs into later blocks, and a header in a block read with `SLVERR` (review SH1 to SH3) | the record at block 0 lane 1 leaves flagged with its new length rounded up to 8 (2,696, 2,568, 7,240 and 5,744 bytes, under stale headers of 7,603, 5,038, 319 and 1,695 bytes), every other frame once, in order and clean, `HBM_ERR_FRAMES` 1, `HBM_LOST_FRAMES` 0; the header read with `SLVERR` ends at a later good block's first field and its frame keeps its 5,885 bytes; in the spill bench the same for a record ending at a burst end, at the committed pointer, at the epoch boundary and at a later bad block's map, cut at a bad block of unknown starts, and of 9,210 and 9,212 bytes | `make test`, top `deep_stale_hdr_longer`, `_seed2`, `deep_stale_hdr_shorter`, `_seed2`, `deep_slverr_hdr_exact`; spill `stale_hdr_*`, `slverr_hdr_*`, `cand_*` |
+| Stale record headers under refill that chases the writes, 4% of writes failing after a reset over an old ring (records of 1 to 4 whole blocks, so that new and old records start at the same lanes) | 17 and 14 flagged frames whose header lies in a failed-write block over a well-formed stale header of the class running past the block (15 and 11 with a stale length of other lanes); of 6,000 frames, 137 and 129 flagged, each within its own record with a length the rule allows, and every missing frame's header in a bad block by the lane watch; 180 and 187 failed writes, `HBM_LOST_FRAMES` 16 and 16 | `make test`, top `deep_wr_err_stale_chase`, `_seed2` |
 | Round robin in four-state simulation (Icarus) | with every class eligible, 222 to 225 picks of each class in 2,000 cycles; with only classes 4 to 7 eligible, each of them picked and no other | `make test`, `unit-sched` `drr_rotation`, `drr_upper_paused`, `strict_priority` |
 | 64 refill reads in flight (cover point `cp_reads_max`) | 64 reads outstanding at 1.3 us HBM latency, no frame dropped | `make test`, top `deep_reads_max` |
 | Cell pool read rate (0.702 cells a cycle needed) | 1.000 cells a cycle | `make test`, cell `drain_rate_*`, `b2b_a`, `one_class_*` |
@@ -162,8 +163,8 @@ requirements' targets are quoted as written.
 | Read order, list position, read at most once and hidden side run across a pool B hand-over | bounded, depth 10 (the first complete side-run read after its join is at step 9, shown by a cover) | `make formal`, `cell_handover_order`, `cell_handover_cover` |
 | Cell conservation at four cells per class | bounded, depth 7 with the RTL's own checks (counts alone depth 8, with hand-overs depth 8); reachable diameter at least 256 cycles, so not proved. k-induction over the per-cell list invariants (run by hand from `dv/formal/cell/induction/`) passes its base case at k = 2 and fails its step | `make formal`, `cell_cell_conserve`, `cell_cell_count`, `cell_handover_conserve` |
 | Spill ordering models | message model with the failed-write range and pipeline model with the hand-over pass | `make model` |
-| Line and branch coverage of `rtl/`, 90% each | 99.5% lines (2,919 of 2,935), 98.8% branches (1,186 of 1,201), 32 of 32 cover points hit, over 298 test runs of the Verilator benches, on 646e13f (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
-| Planted faults | 32 of 32 rows run caught (15 by RTL assertions, 15 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on 646e13f | `make mutants` (in CI) |
+| Line and branch coverage of `rtl/`, 90% each | 99.5% lines (2,919 of 2,935), 98.8% branches (1,186 of 1,201), 32 of 32 cover points hit, over 300 test runs of the Verilator benches, on 0f76d8a (the arbiter's Icarus bench counts none) | `make test` then `make coverage` |
+| Planted faults | 32 of 32 rows run caught (15 by RTL assertions, 15 by test checks, 1 by the watchdog, 1 by the HBM slave's assertion), M07 waived, every row on 0f76d8a | `make mutants` (in CI) |
 | Synthesized netlist of the whole `gtm_top` from unknown state | every control output known from the second reset cycle on; 4 frames each way (64, 129, 1,500 and 193 bytes on classes 0, 3, 5 and 7) delivered byte-exact by cycle 182, with the gate bench's own directed test, in Icarus | `make gate` after `make synth` |
 | Synthesized netlist of the whole `gtm_top` in a top-level suite test | `smoke` passes (24 frames each way, 60 to 1,500 bytes on every class, checked against the reference model, counters and idle registers read over APB), in Verilator on the netlist flattened into plain logic by Yosys, flops at random initial values, without the checks that read internal nets (listed in the test plan); `registers`, `first_cycle`, `line_rate`, `span_pause_xoff`, `lossy_flood`, `bad_frames`, `reset_mid` and `r13_small` also pass on it | `make gate-top` after `make synth` (22 min for the Verilator build and `smoke`, 8.2 GB) |
 | 400 MHz at the slow corner | met by the whole block in synthesis, worst setup slack +286.0 ps; in layout by `gtm_adm` (`DEEP 0`, a98dcad), and by `gtm_pfc` (c1e0f4f) without its final-layout check | `make synth`, `make pnr` (tables below) |
@@ -293,7 +294,9 @@ weakness found by probing or reasoning.
   merged, none longer than its own record and none clean with wrong data. They
   never reach a stale header whose record runs into later blocks, because the
   range soon covers most of the ring, so that case is tested only by the
-  directed tests `deep_stale_hdr_*` and the spill bench.
+  directed tests `deep_stale_hdr_*`, `deep_wr_err_stale_chase` and `_seed2`
+  (whose records fill whole blocks, so a stale header at a lane other than 1
+  is not reached) and the spill bench.
 - A record delimited by the starts that is cut at 1,153 lanes in a good
   block is followed by a lane that the unpacker checks as a record header,
   where the deep path section says the lanes up to the next known start are
@@ -373,10 +376,11 @@ weakness found by probing or reasoning.
   draining through (against `deep_sp2_paused`). No top test is therefore
   shown to fail with the claim rule of row M4 or the paused-class rule of row
   SP2 undone.
-- CI: `.ci/run` on a clean clone of 646e13f with an empty HOME passed in
-  21.2 min of wall time and 127.9 min of CPU time on an 8-core machine (bench
-  builds 49 min of CPU, formal 16, tests 19, planted faults 44). A 2-core
-  machine has not been tried; by the CPU total it would need about 64 min.
+- CI: `.ci/run` on a clean clone of 0f76d8a with an empty HOME passed in
+  16.9 min of wall time and 104.4 min of CPU time on an 8-core machine (bench
+  builds 37 min of CPU, formal 11, tests 18, planted faults 38), with 301
+  tests passing and the 2 known failures. A 2-core machine has not been
+  tried; by the CPU total it would need about 52 min.
 - The rates the link partners print in the long runs (`make test-top-long`)
   are averaged from first to last frame, including pauses, so they are not
   data rates.
